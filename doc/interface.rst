@@ -1,0 +1,921 @@
+Interface specification
+=======================
+
+Berezina-ATTN computes grouped-query attention for one KV head of one sequence per
+job. A job streams the sequence's FP8 E4M3 K and V pages once, at up to one token
+per cycle, against up to 32 BF16 query rows (8 query heads times 1 to 4 query
+tokens), and writes BF16 outputs and the per-row log-sum-exp. Software places
+64-byte descriptors in a ring in memory, rings a doorbell register, and collects
+16-byte completion records from a second ring. This chapter specifies everything
+that can be observed at the block's ports. It is the reference for the
+transaction-level model and the tests.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk`` (333 MHz), and one synchronous, active-low reset,
+``rst_n``. Every register and every control state of the block is reset. While
+``rst_n`` is low:
+
+* no ready or valid output of any port is asserted (``s_axil_awready``,
+  ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, and
+  every ``arvalid``, ``rready``, ``awvalid``, ``wvalid`` and ``bready`` of the
+  managers are low), so no port accepts or starts a transfer;
+* ``irq`` is low.
+
+The memory system is reset together with the block, so no transfer is outstanding
+after reset. An AXI4-Lite access that is presented in the first cycle after
+``rst_n`` rises is accepted and completed normally, and sees the reset values.
+
+Ports
+-----
+
+All ports are sampled on the rising edge of ``clk``.
+
+.. list-table:: Register slave (AXI4-Lite, 32-bit)
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``s_axil_awaddr``, ``s_axil_araddr``
+     - in
+     - 12
+     - byte address within the 4 KB register window
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     -
+   * - ``s_axil_wdata``, ``s_axil_wstrb``
+     - in
+     - 32, 4
+     - byte strobes are honoured
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     -
+   * - ``s_axil_bresp``, ``s_axil_bvalid``, ``s_axil_bready``
+     - out, out, in
+     - 2, 1, 1
+     - always OKAY
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     -
+   * - ``s_axil_rdata``, ``s_axil_rresp``, ``s_axil_rvalid``, ``s_axil_rready``
+     - out, out, out, in
+     - 32, 2, 1, 1
+     - always OKAY
+
+.. list-table:: Read managers ``m_axi_rd0`` to ``m_axi_rd3`` (AXI4, 512-bit); each signal is prefixed ``m_axi_rdK_``
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``arid``
+     - out
+     - 4
+     - 0 to 7 KV bursts, 8 to 15 metadata
+   * - ``araddr``
+     - out
+     - 64
+     - byte address
+   * - ``arlen``
+     - out
+     - 8
+     - 0 to 31
+   * - ``arsize``
+     - out
+     - 3
+     - 6 (64 bytes), or 3 (8 bytes) for a scale pair
+   * - ``arburst``
+     - out
+     - 2
+     - INCR (1)
+   * - ``arvalid``, ``arready``
+     - out, in
+     - 1
+     -
+   * - ``rid``, ``rdata``, ``rresp``, ``rlast``
+     - in
+     - 4, 512, 2, 1
+     -
+   * - ``rvalid``, ``rready``
+     - in, out
+     - 1
+     -
+
+.. list-table:: Write manager ``m_axi_wr`` (AXI4, 512-bit); each signal is prefixed ``m_axi_wr_``
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``awid``
+     - out
+     - 4
+     - 0 results and partials, 1 completion records, 2 appended tokens and scales
+   * - ``awaddr``, ``awlen``, ``awsize``, ``awburst``
+     - out
+     - 64, 8, 3, 2
+     - awsize 6, INCR
+   * - ``awvalid``, ``awready``
+     - out, in
+     - 1
+     -
+   * - ``wdata``, ``wstrb``, ``wlast``
+     - out
+     - 512, 64, 1
+     - partial strobes for records, log-sum-exp and scale pairs
+   * - ``wvalid``, ``wready``
+     - out, in
+     - 1
+     -
+   * - ``bid``, ``bresp``, ``bvalid``, ``bready``
+     - in, in, in, out
+     - 4, 2, 1, 1
+     -
+
+.. list-table:: Other
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     -
+   * - ``irq``
+     - out
+     - 1
+     - level, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+
+Bus rules
+~~~~~~~~~
+
+Every burst is INCR and never crosses a 4 KB boundary. Every read burst of 64-byte
+beats starts on a 64-byte boundary. A scale-pair read is a single 8-byte beat
+(``arlen`` 0, ``arsize`` 3) at an 8-byte aligned address, and its data is in byte
+lanes ``araddr mod 64`` to ``araddr mod 64 + 7``. Each read manager has at most 8
+bursts outstanding (address accepted, last beat not yet received). Of those, at
+most 4 carry IDs 8 to 15, so at least 4 are always available to KV bursts. No two
+outstanding bursts on one port share an ID. Beats of different IDs may be returned
+in any order and interleaved. The block asserts ``rready`` whenever a burst is
+outstanding, except for a bounded number of cycles, because space for every burst
+is reserved before its address is issued.
+
+Writes use 64-byte beats (``awsize`` 6) that start on a 64-byte boundary. W beats
+follow the order of their AW requests. Write bursts with one AWID may be
+outstanding several at a time, and the block makes no assumption about the order
+of B responses across IDs.
+
+An ``rresp`` or ``bresp`` of SLVERR or DECERR is an error of the job that issued
+the transfer. EXOKAY is treated as OKAY.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned offsets. Addresses not listed read
+as zero and ignore writes. "RW" registers read back what was written. "W1C" bits
+are cleared by writing 1. "WO" registers read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x425A4131
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``: descriptors are fetched while set. Bit 1 ``RING_RESET``
+       (WO): writing 1 while ``ENABLE`` is 0 and ``STATUS.IDLE`` is 1 sets
+       ``DESC_PROD``, ``DESC_CONS``, ``CPL_PROD`` and ``CPL_CONS`` to 0.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 1
+     - bit 0 ``IDLE``: the job table is empty and no descriptor fetch is
+       outstanding
+   * - 0x010, 0x014
+     - ``DESC_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - descriptor ring base, 64-byte aligned (bits 5:0 read as 0)
+   * - 0x018
+     - ``DESC_SIZE``
+     - RW
+     - 1
+     - log2 of the ring's entry count, 1 to 15 (other values are ignored)
+   * - 0x01C
+     - ``DESC_PROD``
+     - RW
+     - 0
+     - producer index (16 bits, free running); a write is the doorbell
+   * - 0x020
+     - ``DESC_CONS``
+     - RO
+     - 0
+     - consumer index (16 bits): descriptors fetched so far
+   * - 0x030, 0x034
+     - ``CPL_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - completion ring base, 64-byte aligned
+   * - 0x038
+     - ``CPL_SIZE``
+     - RW
+     - 1
+     - log2 of the completion ring's entry count, 1 to 15
+   * - 0x03C
+     - ``CPL_PROD``
+     - RO
+     - 0
+     - completion producer index (16 bits): records written and acknowledged
+   * - 0x040
+     - ``CPL_CONS``
+     - RW
+     - 0
+     - completion consumer index (16 bits), written by software
+   * - 0x050
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 ``COMPLETION``, bit 1 ``JOB_ERROR``, bit 2 ``RING_ERROR``
+   * - 0x054
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - enables for the ``IRQ_STATUS`` bits
+   * - 0x058
+     - ``IRQ_COAL_COUNT``
+     - RW
+     - 1
+     - records per completion interrupt, 16 bits (0 acts as 1)
+   * - 0x05C
+     - ``IRQ_COAL_TIMER``
+     - RW
+     - 0
+     - cycles from the first uncounted record to a completion interrupt, 24 bits
+       (0 disables the timer)
+   * - 0x060
+     - ``PART_LEN``
+     - RW
+     - 4096
+     - partition length in tokens: a multiple of 16 from 16 to 131072; other
+       values are ignored
+   * - 0x064
+     - ``SOFTMAX_SCALE``
+     - RW
+     - 0x3DB504F3
+     - FP32 softmax scale (reset value 1/sqrt(128))
+   * - 0x068, 0x06C
+     - ``POOL_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - KV pool base, 2 KB aligned (bits 10:0 read as 0)
+   * - 0x070
+     - ``POOL_PAGES``
+     - RW
+     - 0
+     - number of 2 KB pages in the KV pool
+   * - 0x074, 0x078
+     - ``SCALE_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - scale table base, 64-byte aligned
+   * - 0x07C
+     - ``KV_HEADS``
+     - RW
+     - 1
+     - KV head count H, 1 to 255 (0 is ignored)
+   * - 0x080
+     - ``ABORT``
+     - WO
+     -
+     - bits 15:0: descriptor index of the job to abort
+   * - 0x084
+     - ``SEQ_CLEAR``
+     - WO
+     -
+     - bits 7:0: sequence whose append-failed flag is cleared
+   * - 0x100
+     - ``ERR_CODE``
+     - RO
+     - 0
+     - status of the first failed job since the last ``ERR_CLEAR`` (0: none)
+   * - 0x104
+     - ``ERR_DESC``
+     - RO
+     - 0
+     - its descriptor index
+   * - 0x108, 0x10C
+     - ``ERR_ADDR_LO``, ``_HI``
+     - RO
+     - 0
+     - the faulting address, where the status has one (table, scale, read and
+       write errors), else 0
+   * - 0x110
+     - ``ERR_CLEAR``
+     - WO
+     -
+     - any write clears the first-error log
+   * - 0x200 to 0x21C
+     - counters
+     - RO
+     - 0
+     - eight 32-bit wrapping counters (below)
+   * - 0x300 to 0x31C
+     - ``SEQ_FAILED0`` to ``7``
+     - RO
+     - 0
+     - append-failed flags; sequence s is bit s mod 32 of register s / 32
+   * - 0x400 to 0x4FC
+     - ``JOB_STATUS0`` to ``63``
+     - RO
+     - 0
+     - job table entries (below)
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Offset
+     - Counts
+   * - 0x200
+     - completion records written with status OK
+   * - 0x204
+     - completion records written with another status
+   * - 0x208
+     - KV tokens read from memory (one per token, K and V together)
+   * - 0x20C
+     - cycles in which ``STATUS.IDLE`` is 0
+   * - 0x210
+     - appended elements that saturated
+   * - 0x214
+     - completion records written with status READ_ERROR
+   * - 0x218
+     - completion records written with status WRITE_ERROR
+   * - 0x21C
+     - ``ABORT`` writes that took effect
+
+``JOB_STATUS`` n shows job table entry n: bits 15:0 the descriptor index, bits
+23:16 the status so far, bits 26:24 the state (0 free, 1 queued, 2 running, 3
+ending, 4 done and waiting for its record), bit 31 set when the entry is in use.
+
+Configuration registers (``PART_LEN``, ``SOFTMAX_SCALE``, ``POOL_*``, ``SCALE_BASE_*``
+and ``KV_HEADS``) are copied into a job when its descriptor is validated. A write
+takes effect for every descriptor validated after the write's response. Which of
+the descriptors already announced by the doorbell see the new value is not
+defined, so software that needs a clean boundary clears ``ENABLE`` and waits for
+``STATUS.IDLE`` first. Writes to ``DESC_BASE``, ``DESC_SIZE``, ``CPL_BASE`` and
+``CPL_SIZE`` are ignored while ``ENABLE`` is set.
+
+Rings and interrupts
+--------------------
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+The descriptor ring holds 2^``DESC_SIZE`` entries of 64 bytes. The descriptor with
+index i (a 16-bit free-running number) is at ``DESC_BASE + 64 * (i mod 2^DESC_SIZE)``.
+Software writes descriptors, then writes the new producer index to ``DESC_PROD``.
+While ``ENABLE`` is set the block fetches the descriptors from ``DESC_CONS`` up to
+``DESC_PROD`` in index order and advances ``DESC_CONS`` as each one is read, after
+which its ring entry may be rewritten. A doorbell write with
+``(DESC_PROD - DESC_CONS) mod 2^16`` above the ring size is ignored and sets
+``IRQ_STATUS.RING_ERROR``. A descriptor is fetched only while the job table has a
+free entry for it. Several descriptors may be fetched in one burst and ahead of
+need.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+Each job ends with exactly one 16-byte completion record, written to
+``CPL_BASE + 16 * (CPL_PROD mod 2^CPL_SIZE)``. ``CPL_PROD`` advances when the
+record's write response returns. Records are written in the order in which jobs
+end, which is not descriptor order. A record is written only while
+``(CPL_PROD - CPL_CONS) mod 2^16`` is below the ring size; while the ring is full,
+ended jobs wait in the job table and no record is lost. A record whose write
+returns an error is not retried: ``CPL_PROD`` still advances, and
+``IRQ_STATUS.RING_ERROR`` is set.
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Every record
+write response increments an internal count of uncounted records. When the count
+reaches ``IRQ_COAL_COUNT`` (0 acts as 1), ``IRQ_STATUS.COMPLETION`` is set and the
+count returns to 0. When ``IRQ_COAL_TIMER`` is nonzero and the count has been
+nonzero for ``IRQ_COAL_TIMER`` cycles since the first record it counts,
+``COMPLETION`` is set and the count returns to 0. ``JOB_ERROR`` is set by the write
+response of any record whose status is not OK, without coalescing. Interrupt bits
+are therefore raised only after the record they announce is in memory.
+
+Abort
+~~~~~
+
+A write of i to ``ABORT`` aborts the job with descriptor index i if that job is in
+the job table and its record is not yet committed. The job then ends with status
+ABORTED unless it already has another error status. A job's record is committed
+in the cycle in which the block selects it for writing. An abort that arrives in
+that cycle or later, or that names an index not in the job table, has no effect.
+An abort never cancels an append whose tracker entries are already reserved.
+
+Memory formats
+--------------
+
+All multi-byte fields are little endian. BF16, FP32 and FP64 are the IEEE 754
+binary formats (BF16 is the upper half of FP32), and E4M3 is the OCP FP8 E4M3
+format (bias 7, no infinities, 0x7F and 0xFF are NaN, largest magnitude 448).
+
+Descriptor
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - ``seq``: sequence number, 0 to 255
+   * - 1
+     - 7:0
+     - ``kv_head``: KV head h, below ``KV_HEADS``
+   * - 2
+     - 3:0
+     - ``qtok``: query-token count n, 1 to 4 (bits 7:4 ignored)
+   * - 3
+     - 0
+     - ``append``: append the n source tokens before attending (bits 7:1 ignored)
+   * - 4
+     - 31:0
+     - ``len``: context length L in tokens, counting appended tokens, n to 131072
+   * - 8
+     - 31:0
+     - ``tag``: software tag, copied to the completion record
+   * - 12
+     - 31:0
+     - reserved, ignored
+   * - 16
+     - 63:0
+     - ``table_ptr``: block table, 64-byte aligned
+   * - 24
+     - 63:0
+     - ``query_ptr``: Q block, 64-byte aligned
+   * - 32
+     - 63:0
+     - ``out_ptr``: output block, 64-byte aligned
+   * - 40
+     - 63:0
+     - ``scratch_ptr``: partials, 64-byte aligned (checked only when the job has
+       more than one partition)
+   * - 48
+     - 63:0
+     - ``source_ptr``: tokens to append, 64-byte aligned (checked only when
+       ``append`` is set)
+   * - 56
+     - 63:0
+     - reserved, ignored
+
+A descriptor is invalid, and its job ends with DESC_INVALID without any further
+memory access, when ``qtok`` is 0 or above 4, ``len`` is below ``qtok`` or above
+131072, ``kv_head`` is not below ``KV_HEADS``, a checked pointer is not 64-byte
+aligned, or ``SOFTMAX_SCALE`` is not a positive normal FP32 value.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - descriptor index
+   * - 2
+     - 7:0
+     - status
+   * - 3
+     - 0
+     - append committed: the job's appended tokens and scales are in memory
+   * - 3
+     - 7
+     - phase: 1 on the first pass through the ring, inverted on every wrap
+   * - 4
+     - 31:0
+     - software tag
+   * - 8
+     - 31:0
+     - number of appended elements that saturated
+   * - 12
+     - 31:0
+     - zero
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - OK
+     - outputs and log-sum-exp written
+   * - 0x01
+     - DESC_INVALID
+     - descriptor error (above)
+   * - 0x02
+     - TABLE_FAULT
+     - a block-table entry needed by the job is invalid, odd or beyond the pool
+   * - 0x03
+     - SCALE_FAULT
+     - a K or V scale needed by the job is not a positive normal FP32 value
+   * - 0x04
+     - READ_ERROR
+     - a read of the job returned SLVERR or DECERR
+   * - 0x05
+     - WRITE_ERROR
+     - a write of the job returned SLVERR or DECERR
+   * - 0x06
+     - QUERY_INVALID
+     - a Q element is infinite or NaN
+   * - 0x07
+     - SOURCE_INVALID
+     - a source element to append is infinite or NaN
+   * - 0x08
+     - DEPENDENCY
+     - an earlier append of the same sequence failed; no KV data was read
+   * - 0x09
+     - ABORTED
+     - aborted by software
+
+A job records the first error that it meets. The output and log-sum-exp of a job
+whose status is not OK are undefined, and may be partly written.
+
+KV pool, block table and scale table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A page holds K, or V, of one KV head for 16 tokens: 2048 bytes, with token t of
+the page at bytes 128t to 128t + 127 and dimension d at byte 128t + d. Page number
+p is at ``POOL_BASE + 2048 p``.
+
+The block table of a sequence is an array of 32-bit entries at ``table_ptr``, one
+per 16-token logical block: entry b covers positions 16b to 16b + 15. An entry e
+names the K page of KV head 0, and KV head h uses page e + 2h for K and page
+e + 2h + 1 for V. An entry is valid when bit 31 is clear, e is even and
+e + 2H - 1 is below ``POOL_PAGES`` (H is ``KV_HEADS``). A job reads only the
+entries of the blocks that it fetches from memory. A block-table line (16 entries,
+64 bytes) read for one job is never used for another job, so a table that software
+writes before the doorbell is always seen.
+
+The scale table holds one FP32 dequantization scale per page at
+``SCALE_BASE + 4 p``. The K and V scales of a block form the aligned 8-byte pair
+at ``SCALE_BASE + 4 (e + 2h)``. A scale is valid when it is a positive normal FP32
+value. A K element k of page p decodes to ``e4m3(k) * scale[p]``.
+
+Q, output and log-sum-exp
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Row r = 8i + g holds query token i (0 to n - 1) and query head g (0 to 7) of the
+KV head's group. Q row r is at ``query_ptr + 256 r``, 128 BF16 values, dimension d
+at byte 2d. Only rows 0 to 8n - 1 are read. Output row r is at
+``out_ptr + 256 r`` in the same layout, and its log-sum-exp (FP32, natural log) at
+``out_ptr + 8192 + 4 r``. Only rows 0 to 8n - 1 and their log-sum-exp words are
+written.
+
+Scratch partials
+~~~~~~~~~~~~~~~~
+
+A job whose context spans more than one partition writes one partial per partition
+p at ``scratch_ptr + 34816 p``. Within it, row r (0 to 8n - 1) is at offset
+1088 r and holds FP64 words: the reference maximum M at +0, the sum at +8, zero at
++16 to +63, and accumulator d at +64 + 8d. An empty row is written as M = minus
+infinity, sum and accumulators +0.
+
+Append source
+~~~~~~~~~~~~~
+
+Source token t (0 to n - 1) is at ``source_ptr + 512 t``: 128 BF16 K values, then
+128 BF16 V values at +256. It becomes context position L - n + t.
+
+Operation
+---------
+
+Partitions
+~~~~~~~~~~
+
+A job with context length L and partition length P (``PART_LEN`` at validation)
+has ceil(L / P) partitions. Partition k covers positions kP to min((k + 1)P, L) - 1.
+A job with one partition writes its output directly. A job with more than one
+writes a partial per partition and then combines them.
+
+Masks
+~~~~~
+
+Position j is masked for row r = 8i + g when j > L - n + i, and every position is
+masked for rows at or above 8n. A masked position takes no part in the row's
+maximum and adds nothing to its sum or accumulators. A row of a partition with no
+unmasked position is empty. Every row below 8n has at least position 0 unmasked
+in the job as a whole.
+
+Appends
+~~~~~~~
+
+A job with ``append`` set first writes its n source tokens as positions L - n to
+L - 1 of its KV head, using the block-table entries of those positions, and then
+attends over all L positions. A position j with j mod 16 = 0 opens its page: the
+K page's scale is computed from that token's K values and the V page's scale from
+its V values, and the pair is written to the scale table. Every other appended
+position uses the scale of its page, read from the scale table, or computed by the
+same job if the job opened that page.
+
+Quantization of one token's K (or V) values x_0 to x_127 with page scale S:
+
+* scale of an opened page: ``S = RNE_fp32(amax / 448)`` where amax is the largest
+  |x_d|, computed exactly and rounded once; an S below 2^-126 (including 0) is
+  replaced by 2^-126;
+* ``R = RNE_fp32(1 / S)``, rounded once;
+* each element: y = x_d * R exactly, then rounded to E4M3 with round to nearest
+  even, subnormals included, sign kept for zero. A y whose rounded magnitude
+  would exceed 448 is stored as +448 or -448 (0x7E or 0xFE) and counted as a
+  saturation. A y of magnitude exactly 464 rounds to 448 and is not counted.
+
+An append fails, before any of its writes is issued, when a source element is
+infinite or NaN (SOURCE_INVALID), when a source read returns an error
+(READ_ERROR), or when the scale pair of a page that it did not open is not valid
+(SCALE_FAULT) or its read returns an error (READ_ERROR). It also fails when its
+job fails for any other reason before the append's writes are issued, including a
+DEPENDENCY end. An append write that returns an error fails it too (WRITE_ERROR),
+with the writes already issued left as they are. When an append fails, the
+append-failed flag of its sequence is set before its tracker reservations are
+released. While the flag is set, every job of the sequence, including jobs
+already waiting, ends with DEPENDENCY without reading KV data. ``SEQ_CLEAR``
+clears the flag. The append-committed bit of the completion record is 1 exactly
+when every append write of the job returned OKAY.
+
+Numerics
+--------
+
+The block's arithmetic is specified bit-exactly below. ``>>`` on a signed integer
+is an arithmetic shift (rounding toward minus infinity), products are exact, and
+``RNE_k(x)`` rounds a positive value to k significant bits with ties to even.
+
+Input decoding
+~~~~~~~~~~~~~~
+
+* BF16 q: sign sq, exponent field eq, fraction fq (7 bits). eq = 0 decodes as zero
+  (subnormal Q values are flushed). eq = 255 makes the job fail with QUERY_INVALID.
+  Otherwise q = (-1)^sq * mq * 2^(eq - 134), with mq = 128 + fq.
+* E4M3 k or v: sign s, exponent field e (4 bits), fraction f (3 bits). NaN codes
+  (0x7F, 0xFF) decode as zero. e = 0 gives m = f and e' = 1, otherwise m = 8 + f
+  and e' = e. The value is (-1)^s * m * 2^(e' - 10).
+
+Score
+~~~~~
+
+For row r and token j, the products of the 128 dimensions are formed with
+P_d = mq_d * mk_d (12 bits), sign sq_d xor sk_d and exponent key x_d = eq_d + e'_d,
+so that q_d k_d = +-P_d * 2^(x_d - 144). Products with P_d = 0 are dropped. X is the
+largest x_d of the remaining products, and each is aligned to it with 24 guard bits,
+truncating the magnitude::
+
+    t_d = +- floor(P_d * 2^24 / 2^(X - x_d))       (0 when X - x_d >= 36)
+    S   = sum of t_d                                (exact, |S| < 2^43)
+
+The dot product is approximately S * 2^(X - 168). When no product remains, S = 0
+and the score is 0.
+
+Several steps below round a positive integer product to 32 significant bits.
+``RNE_32(y)`` with y of bit length b is y itself shifted left by 32 - b when
+b <= 32, and otherwise y / 2^(b - 32) rounded to the nearest integer with ties to
+even. A result of 2^32 becomes 2^31 with the shift count raised by one. Every
+such value therefore has 2^31 <= sig < 2^32 and an exponent that keeps the value.
+
+* Dot product: ``sig_S = RNE_32(|S|)`` with exponent e_S, so the rounded dot product
+  is +- sig_S * 2^e_S.
+* Pre-scale factor of the job: ``sig_q = RNE_32(m_scale * 0xB8AA3B29)`` where
+  m_scale is the 24-bit significand (with the hidden bit) of ``SOFTMAX_SCALE``, and
+  0xB8AA3B29 * 2^-31 is log2(e). Its exponent e_q gives sig_q * 2^e_q, the scale
+  times log2(e) to that precision.
+* Page factor: ``sig_c = RNE_32(sig_q * m_K)`` with m_K the 24-bit significand of
+  the page's K scale, and exponent e_c.
+
+The score in log2 units is the 48-bit two's complement integer::
+
+    s_fx = +- RNE_0(sig_S * sig_c * 2^(e_S + e_c + 32))
+
+where ``RNE_0`` rounds to an integer with ties to even and the sign is the sign of
+S. A magnitude of 2^47 or more is replaced by 2^47 - 1 with the sign kept. The
+score is s = s_fx * 2^-32.
+
+Online softmax
+~~~~~~~~~~~~~~
+
+Each row of a partition keeps an empty flag (set at the partition's start), an
+integer reference maximum M, an exponent offset O and a running sum. For an
+unmasked token with score s_fx::
+
+    ceil_s = (s_fx + 2^32 - 1) >> 32
+    if empty:          M = ceil_s, O = 0, empty = 0
+    elif ceil_s > M:   O = O + (ceil_s - M), M = ceil_s
+    delta = s_fx - M * 2^32                     (delta <= 0)
+
+If delta < -64 * 2^32 the token's probability is zero and adds nothing. Otherwise
+k = delta >> 32 (-64 to 0), f = delta - k * 2^32 (0 to 2^32 - 1), and::
+
+    i  = f >> 26,  r = f mod 2^26
+    h3 = 0x0E35846C
+    h2 = 0x3D7F7BFF + ((r * h3) >> 32)
+    h1 = 0xB17217F8 + ((r * h2) >> 32)
+    E  = 2^32 + ((r * h1) >> 32)
+    sig_p = (T[i] * E) >> 32                    (2^31 <= sig_p < 2^32)
+    p  = sig_p * 2^(k - 31)
+
+where T[i] = round(2^(i/64) * 2^31) for i = 0 to 63, rounded half up from the exact
+value.
+
+The row's sum term has magnitude ``sig_p * 2^4`` and exponent ``k - 35 + O``. For
+the PV array, p is multiplied by the page's V scale with truncation. With m_V the
+24-bit significand and ev the exponent field of the V scale, and
+y = sig_p * m_V (2^54 <= y < 2^56)::
+
+    if y >= 2^55:  sig_pv = y >> 24,  e_pv = k + ev - 157
+    else:          sig_pv = y >> 23,  e_pv = k + ev - 158
+
+so that 2^31 <= sig_pv < 2^32 and sig_pv * 2^e_pv is p * v_scale truncated. Lane d of
+the row adds the term of magnitude ``sig_pv * m_v`` with the sign of the token's V
+element v and exponent ``e_pv + e'_v - 10 + O``. A V element that decodes as zero
+adds nothing.
+
+Accumulation
+~~~~~~~~~~~~
+
+Every accumulator and every running sum is a pair (A, e) with A a 56-bit two's
+complement integer, plus an empty flag, and value A * 2^e. A term with magnitude
+T < 2^36 and exponent e_T is added as follows::
+
+    Ts = +- T * 2^8,  e_t = e_T - 8
+    if empty:  A = Ts, e = e_t, empty = 0
+    else:
+        g  = 1 if A >= 2^53 or A < -2^53 else 0
+        e' = max(e + g, e_t)
+        A  = (A >> (e' - e)) + (Ts >> (e' - e_t))
+        e  = e'
+
+A right shift by 56 or more leaves 0 or -1. Terms are added in token order. A term
+of zero magnitude leaves the accumulator unchanged.
+
+Partition results
+~~~~~~~~~~~~~~~~~
+
+At the end of a partition each row yields FP64 values: M (minus infinity for an
+empty row), the sum, and 128 accumulators, each converted as
+``RNE_53(A) * 2^(e - O)`` (+0 when empty or A = 0). These values are identical
+whether they are written to scratch or used directly.
+
+Combining partitions
+~~~~~~~~~~~~~~~~~~~~
+
+For a job with more than one partition, each row is combined in IEEE FP64 with
+round to nearest even. With M* the largest M of the row's partials, a partial with
+M = minus infinity or M - M* < -700 is skipped, and the others are taken in
+partition order::
+
+    sum* = sum over partials of sum_p * 2^(M_p - M*)
+    acc* = sum over partials of acc_p[d] * 2^(M_p - M*)
+
+Each scaling is exact. For a job with one partition, M*, sum* and acc* are that
+partition's values.
+
+Output and log-sum-exp
+~~~~~~~~~~~~~~~~~~~~~~
+
+Output element d of row r is the exact quotient acc*[d] / sum*, rounded once to
+BF16 with round to nearest even, subnormals included, overflowing to infinity. An
+acc* of zero gives +0.
+
+The log-sum-exp is computed from sum* = x * 2^e with 1 <= x < 2, f the 52-bit
+fraction of x and X = 2^52 + f::
+
+    i    = f >> 44
+    R[i] = round(2^41 / (512 + 2i + 1))
+    L[i] = round(log2(2^32 / R[i]) * 2^50)
+    u    = ((X * R[i]) >> 34) - 2^50
+    u2   = (u * u) >> 50
+    u3   = (u2 * u) >> 50
+    ln1p = u - (u2 >> 1) + ((u3 * 0x1555555555555) >> 50)
+    lg   = (ln1p * 0x5C551D94AE0C0) >> 50
+    T    = (M* + e) * 2^50 + L[i] + lg
+    lse  = RNE_fp32(T * 0x2C5C85FDF473E * 2^-100)
+
+with round-half-up for the table entries and lse = +0 when T = 0.
+
+Ordering
+--------
+
+The block orders requests as follows wherever they meet on one address or
+resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests
+     - Outcome
+   * - doorbell and descriptor fetch
+     - A descriptor is read only after the doorbell write that announces it has
+       been accepted. Software must write the descriptor before the doorbell.
+       Descriptors are fetched and validated in index order.
+   * - jobs of different sequences
+     - Independent. Their partitions may interleave and their records may be
+       written in any order.
+   * - two jobs of one sequence
+     - Started in descriptor order. A job waits until every earlier append of its
+       sequence has reserved its tracker entries. A read of the later job that
+       overlaps a write of the earlier job's append returns the written data. If
+       the earlier append fails, the later job ends with DEPENDENCY.
+   * - append writes and reads of the same line or scale pair
+     - A read by a younger job waits for the older job's write response. A job
+       never reads what it writes itself, because its own appended tokens and
+       opened scales reach its compute path by bypass. A read by an older job, or
+       by a job of another sequence, of a line that an append writes is a software
+       error with undefined data, so pages that an append can write must not be
+       shared.
+   * - abort and completion
+     - Decided by the commit cycle (see Abort).
+   * - completion ring full
+     - Records wait, no record is lost or reordered, and descriptor fetch stops
+       when the job table is full.
+   * - register writes while jobs run
+     - Configuration is copied per job at validation (see Registers).
+   * - software writes to KV pages, tables or Q of a running job
+     - Undefined data for that job; no effect on other jobs.
+
+Memory model and targets
+------------------------
+
+The throughput targets are measured against this memory model, attached to all
+four read managers and the write manager:
+
+* each burst's first beat is returned after a latency drawn uniformly from 50 to
+  167 cycles (150 to 500 ns at 333 MHz), counted from its address handshake;
+* bursts of different IDs return in any order and may interleave beat by beat;
+* on each read port, ``rvalid`` is withheld with probability 0.1 in each cycle,
+  independently;
+* ``arready``, ``awready``, ``wready`` are always high and ``bvalid`` follows the last
+  W beat after the same latency.
+
+The read rate is the number of KV tokens read from memory divided by the cycles
+from the first doorbell write to the last completion record's write response.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Workload
+     - Target
+     - Measured by
+   * - 64 decode jobs (n = 1, append on), contexts uniform from 1024 to 32768
+     - 0.90 tokens per cycle
+     - decode-batch throughput test
+   * - 256 back-to-back decode jobs of 128 tokens (n = 1, append on)
+     - 0.75 tokens per cycle
+     - short-job throughput test
+   * - every output element against float64 attention over the decoded K, V and Q
+     - within 2 BF16 ulps, 99.9% within 1 ulp
+     - numerics test
+   * - split against unsplit runs of the same job
+     - within 1 BF16 ulp
+     - split test
+   * - a row maximum that moves mid-page
+     - no fetch bubble: same cycle count as without the move
+     - moving-maximum test
+
+Both throughput workloads are also reported with n = 4. The 0.90 target equals the
+port supply that the R-channel stalls leave (4 x 0.9 x 64 bytes per cycle) before
+any metadata is read, so it is listed as a known issue with its measured figure.

@@ -1,0 +1,164 @@
+Microarchitecture
+=================
+
+This chapter describes the units of Berezina-ATTN and the contracts between them.
+What is visible at the block's ports and registers is specified in
+:doc:`interface`. The types and widths named here are defined in ``rtl/bza_pkg.sv``
+and the unit interfaces in ``rtl/if/``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Unit
+     - Source
+     - Role
+   * - Register file and job queue
+     - ``rtl/front/``
+     - AXI4-Lite slave, descriptor fetch and validation, 64-entry job table,
+       completion ring writer, interrupt coalescing, abort, counters and
+       first-error log. Owns the job kill vector.
+   * - Scheduler
+     - ``rtl/sched/``
+     - Splits jobs into partitions, keeps four partitions in the fetch path,
+       holds jobs behind unreserved appends of their sequence, counts partition
+       retirements and ends jobs.
+   * - Block-table walker
+     - ``rtl/walk/``
+     - Translation cache, block-table line and scale-pair reads, bounds and
+       scale checks. Produces one block record per page segment.
+   * - Read ports and KV fetch
+     - ``rtl/fetch/``
+     - Four read managers with KV and metadata queues, the metadata read hub,
+       KV burst issue, four reorder buffers and the token-order merge.
+   * - Query loader
+     - ``rtl/qload/``
+     - Q staging, pre-scale factor, shadow Q set writes.
+   * - Score array, online softmax
+     - ``rtl/compute/``
+     - Dot products, masks, reference maximum, exp2 and V-scale multiply.
+   * - PV accumulator array
+     - ``rtl/compute/``
+     - 32 x 128 accumulators and the drain register set.
+   * - Normalize and write back
+     - ``rtl/wb/``
+     - Drain conversion, output division and rounding, log-sum-exp, scratch
+       partials, the write arbiter and the AXI4 write manager.
+
+Job flow
+--------
+
+The job queue sends each validated job to the scheduler on ``bza_job_if``. A job
+with a descriptor error is completed by the job queue at once and never reaches
+the scheduler. The scheduler numbers the job's partitions, and issues each
+partition on three ``bza_part_if`` channels (walker, query loader and write-back
+unit) in one order. A partition is issued only when all three channels accept it
+in the same cycle, and only while fewer than four partitions are in the fetch path.
+Fetch slots are assigned round robin, so the slot number equals the partition's
+issue count modulo four.
+
+Each of four units returns one ``bza_retire_if`` pulse per partition, in partition
+order: the walker (all block-table and scale reads answered), the query loader (Q
+reads answered and the shadow set committed), the KV fetch unit (the partition's
+final token has left the merge stage and every burst of the partition has
+completed) and the write-back unit (drained partition written and acknowledged, or
+kill seen). A partition leaves the fetch path with its KV fetch retirement. The
+scheduler ends a job on ``bza_jobend_if`` when every issued partition has all four
+retirements and the job has no partition left to issue.
+
+Errors and abort
+----------------
+
+A unit that sees a fault reports it on its own ``bza_err_if`` (job, status and
+address). The job queue keeps the first status of each job and sets the job's bit
+in ``job_kill``, a vector of 64 bits broadcast to every unit. A bit is cleared
+when the job's table entry is freed. Every unit checks the bit of the job that it
+is working on:
+
+* the scheduler issues no further partition of a killed job;
+* the walker stops translating and sends one block with ``fault`` and ``last`` set;
+* the KV fetch unit issues no further burst for the partition, waits for its
+  outstanding bursts, discards its remaining tokens and sends one kill token;
+* the query loader stops reading and commits the shadow set as it stands, so the
+  query credits stay in step;
+* the write-back unit stops issuing writes of the job (bursts already started
+  finish with their remaining beats) and retires the partition once every write
+  it issued is acknowledged.
+
+Compute stream contracts
+------------------------
+
+The K stream (``bza_kv_if``) carries at most one token per cycle in partition
+order and has no backpressure. The first token of each partition has ``first`` set
+and the final one has ``last`` set. A kill token has ``kill`` and ``last`` set,
+carries no data and takes the place of every token of the partition that was not
+yet sent (it has ``first`` set too if it is the partition's only token). The fetch
+unit keeps two credits:
+
+* query credits, one for each commit pulse of the query loader. A token with
+  ``first`` set consumes one.
+* drain credits, one at reset and one for each ``free`` pulse of the write-back
+  unit. A token with ``last`` set consumes one.
+
+The fetch unit sends the K data of a token only when both K beats and both V beats
+of the token are in its reorder buffers. The compute path asserts ``v_req`` once
+for every token that is not a kill token, in token order, and the fetch unit drives
+that token's V data on ``v_data`` exactly ``V_PULL_LATENCY`` cycles later.
+
+The score array, the online softmax and the PV array are fixed-latency pipelines
+without stalls. The score array swaps its active and shadow Q sets when a token
+with ``last`` set leaves the Q stage. The prob beat of a token with ``last`` set
+carries the final state of each row in ``end_state``. The PV array then moves its
+accumulators and the end states into the drain set, or marks the drain set as
+killed and clears the accumulators for a kill token. The write-back unit reads the
+drain set a quarter row at a time (``rd_row``, ``rd_quarter``, data one cycle
+later) and pulses ``free`` when it no longer needs it.
+
+Metadata reads
+--------------
+
+Each metadata requester owns one ``bza_rd_if`` into the read hub of the fetch
+unit. A request names a byte address, a beat count of 1 to 32 (or one narrow
+8-byte beat), the job, and whether the write tracker must clear it. The hub
+reserves response space before it issues, spreads bursts over the four ports and
+returns each requester's beats in its own request order, with ``rsp_err`` set on
+every beat of a burst that returned SLVERR or DECERR. A narrow response carries the
+8 bytes in their byte lanes of the 64-byte beat. A request waiting on the write
+tracker is held in the requester's own holding slot in the hub and never blocks
+another requester.
+
+.. list-table:: Metadata requesters
+   :header-rows: 1
+
+   * - Index
+     - Requester
+     - Reads
+   * - 0
+     - job queue
+     - descriptors, several per burst
+   * - 1
+     - walker
+     - block-table lines (64 bytes, 16 entries)
+   * - 2
+     - walker
+     - scale pairs (narrow, 8 bytes)
+   * - 3
+     - query loader
+     - Q rows
+   * - 4
+     - append path
+     - source tokens
+   * - 5
+     - partition combiner
+     - scratch partials
+
+Writes
+------
+
+Every writer owns one ``bza_axi_wr_if`` into the write arbiter in the write-back
+unit and uses its own fixed AWID (``WID_RESULT``, ``WID_COMPLETION``,
+``WID_APPEND``). The arbiter grants whole bursts, keeps W beats in AW order and
+returns each B response to the writer with that ID.

@@ -1,0 +1,107 @@
+module bza_top
+  import bza_pkg::*;
+#(
+    parameter int unsigned ROWS = MAX_ROWS
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic s_axil_awvalid,
+    output logic s_axil_awready,
+    input logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input logic s_axil_wvalid,
+    output logic s_axil_wready,
+    output logic [1:0] s_axil_bresp,
+    output logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input logic s_axil_arvalid,
+    output logic s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [1:0] s_axil_rresp,
+    output logic s_axil_rvalid,
+    input logic s_axil_rready,
+    output logic [AXI_ID_W-1:0] m_axi_rd0_arid,
+    output logic [ADDR_W-1:0] m_axi_rd0_araddr,
+    output logic [AXI_LEN_W-1:0] m_axi_rd0_arlen,
+    output logic [2:0] m_axi_rd0_arsize,
+    output logic [1:0] m_axi_rd0_arburst,
+    output logic m_axi_rd0_arvalid,
+    input logic m_axi_rd0_arready,
+    input logic [AXI_ID_W-1:0] m_axi_rd0_rid,
+    input logic [AXI_DATA_W-1:0] m_axi_rd0_rdata,
+    input logic [1:0] m_axi_rd0_rresp,
+    input logic m_axi_rd0_rlast,
+    input logic m_axi_rd0_rvalid,
+    output logic m_axi_rd0_rready,
+    output logic [AXI_ID_W-1:0] m_axi_rd1_arid,
+    output logic [ADDR_W-1:0] m_axi_rd1_araddr,
+    output logic [AXI_LEN_W-1:0] m_axi_rd1_arlen,
+    output logic [2:0] m_axi_rd1_arsize,
+    output logic [1:0] m_axi_rd1_arburst,
+    output logic m_axi_rd1_arvalid,
+    input logic m_axi_rd1_arready,
+    input logic [AXI_ID_W-1:0] m_axi_rd1_rid,
+    input logic [AXI_DATA_W-1:0] m_axi_rd1_rdata,
+    input logic [1:0] m_axi_rd1_rresp,
+    input logic m_axi_rd1_rlast,
+    input logic m_axi_rd1_rvalid,
+    output logic m_axi_rd1_rready,
+    output logic [AXI_ID_W-1:0] m_axi_rd2_arid,
+    output logic [ADDR_W-1:0] m_axi_rd2_araddr,
+    output logic [AXI_LEN_W-1:0] m_axi_rd2_arlen,
+    output logic [2:0] m_axi_rd2_arsize,
+    output logic [1:0] m_axi_rd2_arburst,
+    output logic m_axi_rd2_arvalid,
+    input logic m_axi_rd2_arready,
+    input logic [AXI_ID_W-1:0] m_axi_rd2_rid,
+    input logic [AXI_DATA_W-1:0] m_axi_rd2_rdata,
+    input logic [1:0] m_axi_rd2_rresp,
+    input logic m_axi_rd2_rlast,
+    input logic m_axi_rd2_rvalid,
+    output logic m_axi_rd2_rready,
+    output logic [AXI_ID_W-1:0] m_axi_rd3_arid,
+    output logic [ADDR_W-1:0] m_axi_rd3_araddr,
+    output logic [AXI_LEN_W-1:0] m_axi_rd3_arlen,
+    output logic [2:0] m_axi_rd3_arsize,
+    output logic [1:0] m_axi_rd3_arburst,
+    output logic m_axi_rd3_arvalid,
+    input logic m_axi_rd3_arready,
+    input logic [AXI_ID_W-1:0] m_axi_rd3_rid,
+    input logic [AXI_DATA_W-1:0] m_axi_rd3_rdata,
+    input logic [1:0] m_axi_rd3_rresp,
+    input logic m_axi_rd3_rlast,
+    input logic m_axi_rd3_rvalid,
+    output logic m_axi_rd3_rready,
+    output logic [AXI_ID_W-1:0] m_axi_wr_awid,
+    output logic [ADDR_W-1:0] m_axi_wr_awaddr,
+    output logic [AXI_LEN_W-1:0] m_axi_wr_awlen,
+    output logic [2:0] m_axi_wr_awsize,
+    output logic [1:0] m_axi_wr_awburst,
+    output logic m_axi_wr_awvalid,
+    input logic m_axi_wr_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wr_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wr_wstrb,
+    output logic m_axi_wr_wlast,
+    output logic m_axi_wr_wvalid,
+    input logic m_axi_wr_wready,
+    input logic [AXI_ID_W-1:0] m_axi_wr_bid,
+    input logic [1:0] m_axi_wr_bresp,
+    input logic m_axi_wr_bvalid,
+    output logic m_axi_wr_bready,
+    output logic irq
+);
+
+  // units are wired in as they land
+  assign s_axil_awready = 1'b0;
+  assign s_axil_wready = 1'b0;
+  assign s_axil_bresp = 2'b00;
+  assign s_axil_bvalid = 1'b0;
+  assign s_axil_arready = 1'b0;
+  assign s_axil_rdata = '0;
+  assign s_axil_rresp = 2'b00;
+  assign s_axil_rvalid = 1'b0;
+  assign irq = 1'b0;
+
+endmodule
