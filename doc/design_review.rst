@@ -1,0 +1,125 @@
+Design review
+=============
+
+The architecture was checked before design work by working concrete cases through
+it: operations that meet on the same state, full queues, errors and resets in
+mid-operation, and the budgets recomputed. Each row below is a fault that was
+shown with a failing case, the fix now in the design or the reason for none, and
+the test or run that covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A 64-sequence decode batch with ``rvalid`` withheld in 10% of cycles gets
+       exactly 4 x 0.9 x 64 bytes per cycle, 0.90 tokens per cycle, before any
+       metadata. With scale, block-table, Q, source and partial reads the
+       ceiling is about 0.88.
+     - high
+     - None inside the design. The target stands, the figure is listed as a known
+       issue, and the stall process and measurement are specified exactly.
+     - ``perf_decode_batch`` (not yet run against the full block)
+   * - DR2
+     - Zero-mean V, L = 1024, with 24-bit significands through Q, score and p:
+       4 to 10 of 307,200 elements land beyond 2 ulps. FP32 partials over four
+       partitions: 3 of 1,024,000 elements differ by more than 1 ulp between
+       split and unsplit runs.
+     - high
+     - Q kept exact, at least 32-bit significands through score, factors, exp2,
+       p and p times the V scale, s - M with 32 fraction bits, 56-bit
+       accumulators, FP64 partials.
+     - ``numerics_zero_mean``, ``numerics_positive``, ``split_vs_unsplit``
+   * - DR3
+     - 128-token decode jobs with every Q read on one port: that port carries 160
+       beats per job, 0.714 tokens per cycle against 0.75. Scale reads pinned to
+       one port exceed its 8 bursts.
+     - medium
+     - Every metadata stream is spread over all four ports with a destination tag
+       per request, and budgets are stated per port in bursts.
+     - ``perf_short_jobs`` with per-port beat and burst counts
+   * - DR4
+     - The first accumulate loop (rescale, compare, swap, align, add, carry-out
+       mux) takes about 3.3 ns against 3.0 ns, in 4,128 copies.
+     - medium
+     - Rescale moved to the term side as an exponent offset, and overflow headroom
+       checked from the stored value, leaving compare, shift and add in the loop.
+     - synthesis and timing of one accumulator lane (``make timing-lane``)
+   * - DR5
+     - Job A of sequence 5 appends and reserves, job B of sequence 5 is released,
+       then A's source read returns SLVERR. B waits forever or reads unwritten
+       data. If A fails before reserving, B is held forever.
+     - high
+     - A failed append releases its entries and sets the sequence's append-failed
+       flag, and every later job of the sequence ends with DEPENDENCY until
+       software clears it. A reserved append is not cancelled by abort.
+     - append error tests with a dependent job (not built yet)
+   * - DR6
+     - A V burst of the last block returns SLVERR on beat 31 after the siblings
+       finished. The end-of-partition token is discarded, the PV array is never
+       drained, the next job adds into it and the compute slot leaks.
+     - high
+     - The reorder output sends one kill token with the end mark in place of the
+       discarded tail. It passes fully masked, swaps Q, clears the PV array and
+       frees the slot. Walker faults, bad scales and aborts use it too.
+     - ``err_last_beat_then_clean``, ``abort_in_flight_then_clean``
+   * - DR7
+     - The first token appended to a page is all zeros, so its scale is 0 and every
+       later read of the page faults. A subnormal amax overflows the reciprocal.
+     - high
+     - The scale is floored to 2^-126, and a non-finite source value fails the
+       append before any write.
+     - append scale tests (not built yet)
+   * - DR8
+     - A later job's scale read, held at the head of a port's metadata queue behind
+       an earlier job's scale write, blocks the earlier job's source read on the
+       same port, and every read on the port stops.
+     - high
+     - Reads are checked before they enter a port queue, a held read waits in its
+       requester's holding slot, source reads are never held, and a job takes its
+       own writes by bypass.
+     - ordering models (``make model``), same-sequence append test (not built yet)
+   * - DR9
+     - With one tracker entry per 64-byte line, a four-token append that opens a
+       page needs 17 entries and a split partial 132.
+     - medium
+     - Tracker entries are address ranges.
+     - tracker proof and concurrent-append test (not built yet)
+   * - DR10
+     - An append to a page that it did not open reserves, releases the next job,
+       and then its scale read returns SLVERR or NaN. None of the listed failures
+       applies, so the writes never happen and the reservations stay, or the
+       append writes garbage and reports it committed.
+     - high
+     - An error or invalid value on the append path's scale read fails the append,
+       with the same release and flag.
+     - specified; append test not built yet
+   * - DR11
+     - A translation-cache line keeps an old entry of a sequence's block table.
+       Software allocates a new page, writes the entry and submits an append. An
+       address-tagged cache hit writes the new token into a page that may belong
+       to another sequence.
+     - high
+     - A line filled for one job is never used by another job.
+     - walker unit test ``table_rewrite_seen``; top-level test not yet written
+   * - DR12
+     - J1 and J2 of one sequence both reserve appends and J2's scale read waits on
+       J1's scale write. J1 fails on a NaN source and releases without writing the
+       scale. J2 reads the old scale, ends with DEPENDENCY, but commits position
+       17 with the wrong scale.
+     - high
+     - A dependency failure fails the job's own append even after reservation,
+       and the flag is set before the older job's reservations are released.
+     - ordering model; append test not built yet
+   * - DR13
+     - With 6 of 8 bursts kept for KV, metadata has 2 per port. A 128-token decode
+       job with append needs about 16 metadata reads at 108 cycles mean latency,
+       216 cycles per job or 0.59 tokens per cycle against 0.75.
+     - high
+     - KV is guaranteed 4 bursts per port and the other 4 are shared on demand.
+     - ``perf_short_jobs`` with per-port burst counts

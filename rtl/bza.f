@@ -1,0 +1,17 @@
+rtl/bza_pkg.sv
+rtl/if/bza_axi_rd_if.sv
+rtl/if/bza_axi_wr_if.sv
+rtl/if/bza_axil_if.sv
+rtl/if/bza_block_if.sv
+rtl/if/bza_drain_if.sv
+rtl/if/bza_err_if.sv
+rtl/if/bza_job_if.sv
+rtl/if/bza_jobend_if.sv
+rtl/if/bza_kv_if.sv
+rtl/if/bza_part_if.sv
+rtl/if/bza_prob_if.sv
+rtl/if/bza_query_if.sv
+rtl/if/bza_rd_if.sv
+rtl/if/bza_retire_if.sv
+rtl/if/bza_score_if.sv
+rtl/bza_top.sv

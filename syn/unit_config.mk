@@ -1,0 +1,9 @@
+export DESIGN_NAME = $(UNIT_TOP)
+export DESIGN_NICKNAME = $(UNIT_TOP)
+export PLATFORM = asap7
+export VERILOG_FILES = $(UNIT_FILES)
+export SDC_FILE = $(PROJECT_ROOT)/syn/unit.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export CORE_UTILIZATION = 40
+export ADDER_MAP_FILE :=
