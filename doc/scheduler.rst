@@ -1,0 +1,254 @@
+Scheduler
+=========
+
+The scheduler (``bza_sched``) takes validated jobs from the job queue, splits each
+job into partitions and issues them to the block-table walker, the query loader and
+the write-back unit. It counts the retirements of every issued partition and reports
+the end of each job to the job queue. It also keeps the append-failed flag of every
+sequence.
+
+Design
+------
+
+Start queue
+~~~~~~~~~~~
+
+Every accepted job takes one of ``QUEUE_DEPTH`` entries, which hold the whole job.
+The entries are flops rather than a register-file macro, because eight rows of 630
+bits would use 8 of the 128 rows in each of ten macro tiles.
+When a job is accepted, its entry records which of the occupied entries belong to
+the same sequence (its dependency row) and which are older (its age row). While the
+job waits, a restoring divider in the entry computes its partition count
+ceil(L / P) from ceil(L / 16) and P / 16, one quotient bit per cycle, in 14 cycles.
+
+An entry may start when its dependency row is empty, its count is ready, it is
+neither killed nor marked failed, and the issue stage is empty. Of these, the
+oldest starts. A held job therefore blocks only the later jobs of its own sequence,
+and jobs of other sequences pass it. Jobs of one sequence start in descriptor order
+because each depends on every older entry of its sequence.
+
+A job without the append flag frees its entry when it starts. An append job keeps
+its entry in a hold state until its append is reserved, so the later jobs of its
+sequence stay dependent on it. The entry is released as follows:
+
+* with ``RESERVE_AT_ISSUE`` set, when the job's first partition is issued;
+* with ``RESERVE_AT_ISSUE`` clear, on ``append_reserved`` or ``append_failed`` for
+  the job;
+* in both cases, when the job leaves the issue stage without issuing a partition.
+
+Issue stage
+~~~~~~~~~~~
+
+The issue stage holds one started job and issues its partitions in consecutive
+cycles. Partition k covers positions kP to min((k + 1)P, L) - 1. A partition is
+issued when all three sinks are ready and fewer than four partitions are in the
+fetch path. The fetch path count rises with each issue and falls one cycle after
+each ``retire_fetch`` pulse. The fetch slot is the number of partitions issued
+since reset, modulo four. After the job's last partition the stage is empty for one
+cycle before the next job is loaded.
+
+``valid`` on the three partition channels is asserted only in a cycle in which all
+three ``ready`` inputs are high, so the sinks must not make ``ready`` depend on
+``valid``.
+
+Job end
+~~~~~~~
+
+For each job number the scheduler keeps the number of retirements still owed. Each
+issued partition adds four and each retirement pulse subtracts one. The retirement
+inputs are registered before they are counted. A job that has issued a partition
+ends when it has left the issue stage and owes nothing. A job that ends without
+issuing a partition ends directly from the start queue or the issue stage. Ends
+wait in a per-job pending vector and ``job_end`` sends one per cycle, lowest job
+number first.
+
+Sequence flags
+~~~~~~~~~~~~~~
+
+The 256 append-failed flags are visible on ``seq_failed``. A flag is set by
+``append_failed`` for a job of its sequence, and by the end of an append job that
+never issued a partition, because that job's append fails with the job. A flag is
+cleared by ``seq_clear``. A set and a clear that reach the same flag together leave
+it set. The sequence of each job number is kept in a 64-entry table, written when
+the job is accepted.
+
+Every waiting entry and the issue stage follow the flag of their job's sequence
+through the same set and clear events, so no lookup of the flag table is needed
+after acceptance.
+
+Killed and failed jobs
+~~~~~~~~~~~~~~~~~~~~~~
+
+A job whose ``job_kill`` bit is set issues no partition from the cycle in which the
+bit is high. A waiting job that is killed, or whose sequence flag is set, is removed
+from the start queue at once, without waiting for its dependencies or for the issue
+stage. A job in the issue stage is dropped if it is killed, or if its flag is set
+before its first partition is issued. A started job that is killed ends when its
+issued partitions have retired.
+
+.. list-table:: End status
+   :header-rows: 1
+
+   * - Case
+     - Status
+   * - every partition issued and retired
+     - ``ST_OK``
+   * - flag set before the first partition
+     - ``ST_DEPENDENCY``
+   * - killed, flag clear
+     - ``ST_OK`` (the job queue keeps the status of the kill)
+
+A flag set after a job's first partition does not stop the job. Ending such a job
+is left to the append path, which knows whether the job has read data that the
+failed append should have written.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Use
+   * - ``job_in``
+     - sink
+     - validated jobs in descriptor order
+   * - ``part_walk``, ``part_query``, ``part_wb``
+     - source
+     - the same partition on all three, in one cycle
+   * - ``retire_walk``, ``retire_query``, ``retire_fetch``, ``retire_wb``
+     - sink
+     - one pulse per issued partition from each unit
+   * - ``job_end``
+     - source
+     - one pulse per job, with ``ST_OK`` or ``ST_DEPENDENCY``
+   * - ``job_kill``
+     - in
+     - kill bit per job number
+   * - ``seq_clear_valid``, ``seq_clear_seq``
+     - in
+     - clears one sequence flag
+   * - ``seq_failed``
+     - out
+     - append-failed flag per sequence
+   * - ``append_reserved_valid``, ``append_reserved_job``
+     - in
+     - the job's append has reserved its tracker entries
+   * - ``append_failed_valid``, ``append_failed_job``
+     - in
+     - the job's append has failed
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``QUEUE_DEPTH``
+     - 8
+     - start queue entries
+   * - ``RESERVE_AT_ISSUE``
+     - 1
+     - take an append as reserved when the job's first partition is issued, and
+       ignore ``append_reserved``
+
+Timing
+------
+
+All figures are for an otherwise idle scheduler. Cycle t is the cycle of the named
+input or handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Event in cycle t
+     - Effect
+   * - job accepted
+     - first partition in cycle t + 16 at the earliest
+   * - last retirement pulse of a job
+     - ``job_end`` in cycle t + 4
+   * - ``job_kill`` bit rises for a waiting job
+     - ``job_end`` in cycle t + 3
+   * - ``append_failed``
+     - no first partition of the sequence from cycle t + 2, flag visible from
+       t + 2
+   * - ``seq_clear``
+     - flag clear from cycle t + 1
+   * - ``append_reserved`` for the job that holds a sequence
+     - next job of the sequence may issue from cycle t + 3
+
+Contracts
+---------
+
+Each unit must retire every issued partition exactly once. With
+``RESERVE_AT_ISSUE`` clear, the append path must report every append job that has
+issued a partition once, with ``append_reserved`` or ``append_failed``, and may
+report ``append_failed`` after ``append_reserved``. Both must arrive before the
+job number is reused. A job number must not be presented on ``job_in`` again before
+its ``job_end``.
+
+While ``rst_n`` is low, ``job_in.ready``, the partition ``valid`` outputs and
+``job_end.valid`` are held low. Reset empties the start queue and the issue stage
+and clears the retirement counts and every sequence flag.
+
+Results
+-------
+
+The scheduler alone (``QUEUE_DEPTH`` 8, ``RESERVE_AT_ISSUE`` clear) was
+synthesized with the project's unit flow on ASAP7 and timed before placement at
+the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 50,456
+   * - flops
+     - 8,199
+   * - worst path (retirement job number to the owed counters)
+     - 0.99 ns
+   * - slack at 3.0 ns
+     - 2.0 ns
+
+Verification
+------------
+
+``make unit-sched`` runs ``tb_sched``, which drives two schedulers from fixed
+seeds, one with ``RESERVE_AT_ISSUE`` set and one with it clear. Each has a
+reference model written from the rules above and runs the tests below. The bound
+checker ``bza_sched_chk`` asserts one end per job, at most four partitions in the
+fetch path, retirements never above issued partitions, and the partition fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Covers
+   * - partition arithmetic
+     - lengths 1, 15, 16, 17, 31, 32 and 33 at P = 16, lengths at and beside P
+       and 2P at P = 4096, P of 4080, 131056 and 131072, 131072 tokens at
+       P = 16, and 40 random pairs
+   * - back to back
+     - four partitions on consecutive cycles, no interleaving of jobs
+   * - fetch limit
+     - exactly four partitions without fetch retirements, random retire delays
+   * - hold and pass
+     - a job held behind an unreserved append while a job of another sequence
+       passes it
+   * - append failure
+     - waiting and newly arriving jobs end with ``ST_DEPENDENCY``, ``seq_clear``
+   * - kill
+     - kills in the start queue, in the issue stage before the first partition,
+       and after issue, with the flag set by a killed append
+   * - random
+     - 400 jobs over six sequences with kills, append failures, clears and random
+       ready and retire delays
+   * - reset
+     - reset in mid-traffic, then a job accepted in the first cycle after reset

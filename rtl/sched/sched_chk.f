@@ -1,0 +1,1 @@
+rtl/sched/bza_sched_chk.sv
