@@ -57,6 +57,8 @@ the scheduler. The scheduler numbers the job's partitions, and issues each
 partition on three ``bza_part_if`` channels (walker, query loader and write-back
 unit) in one order. A partition is issued only when all three channels accept it
 in the same cycle, and only while fewer than four partitions are in the fetch path.
+The scheduler asserts ``valid`` only in such a cycle, so a sink's ``ready`` must
+not depend on its ``valid``.
 Fetch slots are assigned round robin, so the slot number equals the partition's
 issue count modulo four.
 
