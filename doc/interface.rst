@@ -672,11 +672,26 @@ infinite or NaN (SOURCE_INVALID), when a source read returns an error
 job fails for any other reason before the append's writes are issued, including a
 DEPENDENCY end. An append write that returns an error fails it too (WRITE_ERROR),
 with the writes already issued left as they are. When an append fails, the
-append-failed flag of its sequence is set before its tracker reservations are
-released. While the flag is set, every job of the sequence, including jobs
-already waiting, ends with DEPENDENCY without reading KV data. ``SEQ_CLEAR``
-clears the flag. The append-committed bit of the completion record is 1 exactly
-when every append write of the job returned OKAY.
+append-failed flag of its sequence is set, and every younger job of the sequence
+is marked failed, before any tracker reservation of the failed append is released.
+A marked job drops its held reads and unsent writes, its own append fails, and it
+ends with DEPENDENCY. While the flag is set, every job of the sequence that is
+younger than the failed append, including jobs that are still waiting, ends with
+DEPENDENCY without reading KV data. Older jobs of the sequence are not affected.
+``SEQ_CLEAR`` clears the flag.
+
+An abort, a read error of the job or a fault of its walker fails the job's append
+only if the append has not yet reserved its tracker entries. After reservation the
+append goes on and its writes complete.
+
+The append-committed bit of the completion record is 1 exactly when every append
+write of the job returned OKAY, the append itself did not fail, and no older
+append of the sequence failed before the job's record was committed. Records of
+the jobs of one sequence are written in descriptor order, so the committed appends
+of a sequence always form a prefix and software resumes at the first append that
+is not committed. Two appends of one sequence that write the same line (a
+rewritten draft token) are written in descriptor order: the younger write is
+issued only after the older write's response.
 
 Numerics
 --------
@@ -866,6 +881,8 @@ resource.
        by a job of another sequence, of a line that an append writes is a software
        error with undefined data, so pages that an append can write must not be
        shared.
+   * - completion records of one sequence
+     - Written in descriptor order, whatever order the jobs end in.
    * - abort and completion
      - Decided by the commit cycle (see Abort).
    * - completion ring full
