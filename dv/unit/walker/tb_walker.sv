@@ -1,0 +1,808 @@
+// testbench processes keep their bookkeeping in blocking assignments
+/* verilator lint_off BLKSEQ */
+module tb_walker;
+  import bza_pkg::*;
+  import tb_walker_mem_pkg::*;
+
+  localparam int unsigned SEED_WALKER_MIXED = 32'h5741_4C4B;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned PAGE_SPAN = 1 << 19;
+  localparam int unsigned FAULT_PAGE_BASE = 1 << 19;
+  localparam int unsigned POOL_PAGES_DEFAULT = 1 << 20;
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_INVALID,
+    FAULT_ODD,
+    FAULT_BOUNDS,
+    FAULT_SCALE_K,
+    FAULT_SCALE_V,
+    FAULT_TABLE_READ,
+    FAULT_SCALE_READ
+  } fault_e;
+
+  typedef struct {
+    int job;
+    int len;
+    int qtok;
+    int part_len;
+    int kv_head;
+    int heads;
+    logic [63:0] table_ptr;
+    logic [63:0] pool_base;
+    logic [63:0] scale_base;
+    int pool_pages;
+  } job_cfg_t;
+
+  typedef struct {
+    part_t part;
+    int exp_first;
+    int exp_count;
+    bit has_fault;
+    status_e fault_status;
+    logic [63:0] fault_addr;
+    bit killable;
+    bit closed;
+  } part_info_t;
+
+  typedef struct {
+    logic [JOB_W-1:0] job;
+    status_e status;
+    logic [63:0] addr;
+  } err_rec_t;
+
+  logic clk;
+  bit rst_n;
+  bit hold_reset;
+  logic [NUM_JOBS-1:0] job_kill;
+
+  bza_part_if part_if ();
+  bza_block_if block_if ();
+  bza_rd_if table_if ();
+  bza_rd_if scale_if ();
+  bza_retire_if retire_if ();
+  bza_err_if err_if ();
+
+  int table_latency_min;
+  int table_latency_max;
+  int scale_latency_min;
+  int scale_latency_max;
+  int hub_outstanding;
+  int hub_accept_pct;
+  int hub_stall_pct;
+
+  bza_walker u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .part    (part_if),
+      .blocks  (block_if),
+      .table_rd(table_if),
+      .scale_rd(scale_if),
+      .retire  (retire_if),
+      .err     (err_if),
+      .job_kill(job_kill)
+  );
+
+  tb_walker_hub u_table_hub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd             (table_if),
+      .latency_min    (table_latency_min),
+      .latency_max    (table_latency_max),
+      .max_outstanding(hub_outstanding),
+      .accept_pct     (hub_accept_pct),
+      .stall_pct      (hub_stall_pct)
+  );
+
+  tb_walker_hub u_scale_hub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd             (scale_if),
+      .latency_min    (scale_latency_min),
+      .latency_max    (scale_latency_max),
+      .max_outstanding(hub_outstanding),
+      .accept_pct     (hub_accept_pct),
+      .stall_pct      (hub_stall_pct)
+  );
+
+  // scoreboard state
+  part_info_t parts[$];
+  block_t expected[$];
+  int to_issue[$];
+  int issued[$];
+  err_rec_t expected_err[$];
+  int record_part;
+  int record_index;
+  int retire_part;
+  int in_flight[NUM_JOBS];
+  int waiting[NUM_JOBS];
+  bit job_read_line[logic [63:0]];
+  int next_fault_page;
+  int passed;
+  int failed;
+  longint cycle;
+
+  // sink and error port behaviour
+  bit sink_paced;
+  int sink_ready_pct;
+  int sink_hold;
+  int err_ready_pct;
+  bit starve_watch;
+  bit seen_record;
+  int starve_cycles;
+
+  // fault records seen, by cause
+  int kill_records;
+  int fault_records[status_e];
+
+  // kill schedule
+  int kill_job;
+  longint kill_at;
+  bit kill_clear;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_walker: FAIL at cycle %0d: %s", cycle, what);
+      $fatal(1, "tb_walker: check failed");
+    end
+  endtask
+
+  function automatic logic [31:0] random_scale();
+    return {1'b0, 8'($urandom_range(150, 100)), 23'($urandom)};
+  endfunction
+
+  function automatic bit valid_scale(input logic [31:0] value);
+    return value < 32'h7F80_0000 && value >= 32'h0080_0000;
+  endfunction
+
+  function automatic logic [31:0] bad_scale();
+    case ($urandom_range(
+        5
+    ))
+      0: return 32'h0000_0000;
+      1: return 32'h8000_0000;
+      2: return 32'h0000_0001;
+      3: return 32'hBF80_0000;
+      4: return 32'h7F80_0000;
+      default: return 32'h7FC0_0000;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] entry_addr(input job_cfg_t cfg, input int block);
+    return cfg.table_ptr + 64'(4 * block);
+  endfunction
+
+  // block table and scale pairs of a job, with at most one fault
+  function automatic void build_tables(input job_cfg_t cfg, input fault_e fault,
+                                       input int fault_block, input bit rewrite);
+    int blocks;
+    blocks = (cfg.len + 15) / 16;
+    for (int b = 0; b < blocks; b++) begin
+      logic [63:0] addr;
+      logic [31:0] entry;
+      logic [63:0] pair;
+      addr = entry_addr(cfg, b);
+      if (rewrite || !mem.exists(addr)) begin
+        mem[addr] = 32'(2 * $urandom_range(PAGE_SPAN / 2 - 256));
+      end
+      entry = mem[addr];
+      pair  = cfg.scale_base + 64'(entry + 32'(2 * cfg.kv_head)) * 64'd4;
+      if (!mem.exists(pair)) begin
+        mem[pair]   = random_scale();
+        mem[pair+4] = random_scale();
+      end
+    end
+    if (fault != FAULT_NONE) begin
+      logic [63:0] addr;
+      logic [63:0] pair;
+      addr = entry_addr(cfg, fault_block);
+      case (fault)
+        FAULT_INVALID: mem[addr] = mem[addr] | 32'h8000_0000;
+        FAULT_ODD: mem[addr] = mem[addr] | 32'h1;
+        FAULT_BOUNDS: mem[addr] = 32'(cfg.pool_pages - 2 * cfg.heads + 1);
+        FAULT_TABLE_READ: error_at[{addr[63:6], 6'b0}] = 1'b1;
+        default: begin
+          mem[addr] = 32'(next_fault_page);
+          next_fault_page += 2 * cfg.heads;
+          pair = cfg.scale_base + 64'(mem[addr] + 32'(2 * cfg.kv_head)) * 64'd4;
+          mem[pair] = (fault == FAULT_SCALE_K) ? bad_scale() : random_scale();
+          mem[pair+4] = (fault == FAULT_SCALE_V) ? bad_scale() : random_scale();
+          if (fault == FAULT_SCALE_READ) begin
+            error_at[pair] = 1'b1;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  // expected records of one partition, from the memory image
+  function automatic void expect_part(input job_cfg_t cfg, input int index, input int count,
+                                      input logic [FSLOT_W-1:0] slot, input bit killable);
+    part_info_t info;
+    int first;
+    int tokens;
+    first = index * cfg.part_len;
+    tokens = (cfg.len - first < cfg.part_len) ? cfg.len - first : cfg.part_len;
+    info.part = '0;
+    info.part.fslot = slot;
+    info.part.index = PART_IDX_W'(index);
+    info.part.count = PART_CNT_W'(count);
+    info.part.first = POS_W'(first);
+    info.part.tokens = LEN_W'(tokens);
+    info.part.last = index == count - 1;
+    info.part.job.job = JOB_W'(cfg.job);
+    info.part.job.kv_head = HEAD_W'(cfg.kv_head);
+    info.part.job.qtok = QTOK_W'(cfg.qtok);
+    info.part.job.len = LEN_W'(cfg.len);
+    info.part.job.table_ptr = cfg.table_ptr;
+    info.part.job.query_ptr = 64'hDEAD_0000;
+    info.part.job.cfg.part_len = LEN_W'(cfg.part_len);
+    info.part.job.cfg.pool_base = cfg.pool_base;
+    info.part.job.cfg.pool_pages = 32'(cfg.pool_pages);
+    info.part.job.cfg.scale_base = cfg.scale_base;
+    info.part.job.cfg.kv_heads = HEAD_W'(cfg.heads);
+    info.exp_first = expected.size();
+    info.exp_count = 0;
+    info.has_fault = 1'b0;
+    info.fault_status = ST_OK;
+    info.fault_addr = '0;
+    info.killable = killable;
+    info.closed = 1'b0;
+    for (int b = first / 16; b <= (first + tokens - 1) / 16; b++) begin
+      block_t record;
+      logic [63:0] addr;
+      logic [31:0] entry;
+      logic [31:0] page;
+      logic [63:0] pair;
+      int pos;
+      int end_pos;
+      int offset_bytes;
+      addr = entry_addr(cfg, b);
+      if (error_at.exists({addr[63:6], 6'b0})) begin
+        info.has_fault = 1'b1;
+        info.fault_status = ST_READ_ERROR;
+        info.fault_addr = {addr[63:6], 6'b0};
+        break;
+      end
+      entry = read_word(addr);
+      if (entry[31] || entry[0] || 33'(entry) + 33'(2 * cfg.heads - 1) >= 33'(cfg.pool_pages)) begin
+        info.has_fault = 1'b1;
+        info.fault_status = ST_TABLE_FAULT;
+        info.fault_addr = addr;
+        break;
+      end
+      page = entry + 32'(2 * cfg.kv_head);
+      pair = cfg.scale_base + 64'(4 * page);
+      if (error_at.exists(pair)) begin
+        info.has_fault = 1'b1;
+        info.fault_status = ST_READ_ERROR;
+        info.fault_addr = pair;
+        break;
+      end
+      if (!valid_scale(read_word(pair)) || !valid_scale(read_word(pair + 4))) begin
+        info.has_fault = 1'b1;
+        info.fault_status = ST_SCALE_FAULT;
+        info.fault_addr = valid_scale(read_word(pair)) ? pair + 4 : pair;
+        break;
+      end
+      pos = (first > 16 * b) ? first : 16 * b;
+      end_pos = (first + tokens < 16 * b + 16) ? first + tokens : 16 * b + 16;
+      record = '0;
+      record.job = JOB_W'(cfg.job);
+      record.fslot = slot;
+      offset_bytes = 128 * (pos % 16);
+      record.k_addr = cfg.pool_base + 64'(page) * 64'd2048 + 64'(offset_bytes);
+      record.v_addr = record.k_addr + 64'd2048;
+      record.pos = POS_W'(pos);
+      record.offset = 4'(pos % 16);
+      record.tokens = 5'(end_pos - pos);
+      record.k_scale = read_word(pair);
+      record.v_scale = read_word(pair + 4);
+      record.mask_base = LEN_W'(cfg.len - cfg.qtok);
+      record.qtok = QTOK_W'(cfg.qtok);
+      record.last = end_pos == first + tokens;
+      expected.push_back(record);
+      info.exp_count++;
+    end
+    if (info.has_fault && !killable) begin
+      err_rec_t report;
+      report.job = JOB_W'(cfg.job);
+      report.status = info.fault_status;
+      report.addr = info.fault_addr;
+      expected_err.push_back(report);
+    end
+    to_issue.push_back(parts.size());
+    waiting[cfg.job]++;
+    parts.push_back(info);
+  endfunction
+
+  int slot_counter;
+
+  function automatic void add_job(input job_cfg_t cfg, input bit killable);
+    int count;
+    count = (cfg.len + cfg.part_len - 1) / cfg.part_len;
+    for (int k = 0; k < count; k++) begin
+      expect_part(cfg, k, count, FSLOT_W'(slot_counter % FETCH_SLOTS), killable);
+      slot_counter++;
+    end
+  endfunction
+
+  function automatic job_cfg_t random_cfg(input int job, input int max_len);
+    job_cfg_t cfg;
+    cfg.job = job;
+    cfg.qtok = $urandom_range(4, 1);
+    cfg.len = $urandom_range(max_len, cfg.qtok);
+    cfg.part_len = 16 * $urandom_range(64, 1);
+    cfg.heads = $urandom_range(4, 1);
+    cfg.kv_head = $urandom_range(cfg.heads - 1);
+    cfg.table_ptr = {16'h0040, 8'(job), 34'($urandom) & 34'h3_FFFF_0000, 6'b0};
+    cfg.pool_base = {20'h12345, 33'($urandom), 11'b0};
+    cfg.scale_base = {24'h00ABCD, 34'($urandom) & 34'h3_FF00_0000, 6'b0};
+    cfg.pool_pages = POOL_PAGES_DEFAULT;
+    return cfg;
+  endfunction
+
+  // clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("tb_walker: watchdog expired");
+      $fatal(1, "tb_walker: watchdog");
+    end
+  end
+
+  // reset, released so that a partition can be presented in its first cycle
+  always @(posedge clk) begin
+    rst_n <= !hold_reset;
+  end
+
+  // partition driver, skipping partitions of killed jobs as the scheduler does
+  always @(posedge clk) begin
+    if (hold_reset) begin
+      part_if.valid <= 1'b0;
+    end else begin
+      if (part_if.valid && part_if.ready) begin
+        int id;
+        id = to_issue.pop_front();
+        issued.push_back(id);
+        in_flight[parts[id].part.job.job]++;
+        waiting[parts[id].part.job.job]--;
+      end
+      while (to_issue.size() != 0 && job_kill[parts[to_issue[0]].part.job.job] &&
+             !(part_if.valid && !part_if.ready)) begin
+        waiting[parts[to_issue[0]].part.job.job]--;
+        void'(to_issue.pop_front());
+      end
+      if (part_if.valid && !part_if.ready) begin
+        part_if.valid <= 1'b1;
+      end else if (to_issue.size() != 0 && $urandom_range(99) < 80) begin
+        part_if.valid <= 1'b1;
+        part_if.part  <= parts[to_issue[0]].part;
+      end else begin
+        part_if.valid <= 1'b0;
+      end
+    end
+  end
+
+  // block sink
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_if.ready <= 1'b0;
+      sink_hold = 0;
+    end else begin
+      if (starve_watch && seen_record && block_if.ready && !block_if.valid &&
+          (to_issue.size() != 0 || record_part < issued.size())) begin
+        starve_cycles++;
+      end
+      if (block_if.valid && block_if.ready) begin
+        seen_record = 1'b1;
+        check_record(block_if.block);
+        sink_hold = (block_if.block.tokens > 1) ? int'(block_if.block.tokens) - 1 : 0;
+      end else if (sink_hold > 0) begin
+        sink_hold--;
+      end
+      if (sink_paced) begin
+        block_if.ready <= sink_hold == 0;
+      end else begin
+        block_if.ready <= $urandom_range(99) < sink_ready_pct;
+      end
+    end
+  end
+
+  task automatic check_record(input block_t record);
+    part_info_t info;
+    int id;
+    logic [63:0] line;
+    if (record_part >= issued.size()) begin
+      check(1'b0, "block record without an issued partition");
+      return;
+    end
+    id   = issued[record_part];
+    info = parts[id];
+    check(record.job == info.part.job.job && record.fslot == info.part.fslot, $sformatf(
+          "record job/slot, partition %0d", id));
+    if (record.fault) begin
+      check(record.last, "fault record carries last");
+      if (info.has_fault && !info.killable) begin
+        fault_records[info.fault_status]++;
+        check(record_index == info.exp_count, $sformatf(
+              "fault record at block %0d of partition %0d, expected %0d",
+              record_index,
+              id,
+              info.exp_count
+              ));
+      end else begin
+        kill_records++;
+        check(info.killable && record_index < info.exp_count, $sformatf(
+              "unexpected fault record, partition %0d", id));
+      end
+      parts[id].closed = 1'b1;
+      record_part++;
+      record_index = 0;
+    end else begin
+      block_t want;
+      if (record_index >= info.exp_count) begin
+        check(1'b0, $sformatf("extra record, partition %0d", id));
+        return;
+      end
+      want = expected[info.exp_first+record_index];
+      check(record == want, $sformatf(
+            "record %0d of partition %0d: got %p expected %p", record_index, id, record, want));
+      line = info.part.job.table_ptr + 64'(record.pos[POS_W-1:4]) * 64'd4;
+      check(job_read_line.exists({record.job, line[63:6]}), $sformatf(
+            "block of job %0d used table line %h without reading it", record.job, line));
+      record_index++;
+      if (record.last) begin
+        check(!info.has_fault || info.killable, "fault expected before the last block");
+        parts[id].closed = 1'b1;
+        record_part++;
+        record_index = 0;
+      end
+    end
+  endtask
+
+  // error reports
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_if.ready <= 1'b0;
+    end else begin
+      if (err_if.valid && err_if.ready) begin
+        if (expected_err.size() == 0) begin
+          check(1'b0, $sformatf("unexpected error report %p", err_if.status));
+        end else begin
+          err_rec_t want;
+          want = expected_err.pop_front();
+          check(err_if.job == want.job && err_if.status == want.status && err_if.addr == want.addr,
+                $sformatf(
+                "error report job %0d status %s addr %h, expected job %0d status %s addr %h",
+                err_if.job,
+                err_if.status.name(),
+                err_if.addr,
+                want.job,
+                want.status.name(),
+                want.addr
+                ));
+        end
+      end
+      err_if.ready <= $urandom_range(99) < err_ready_pct;
+    end
+  end
+
+  // table reads seen per job, retirement and the kill schedule
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_kill <= '0;
+    end else begin
+      if (table_if.req_valid && table_if.req_ready) begin
+        job_read_line[{table_if.req_job, table_if.req_addr[63:6]}] = 1'b1;
+        check(!table_if.req_narrow && table_if.req_beats_m1 == '0 && !table_if.req_check,
+              "a table read is one unchecked 64-byte beat");
+      end
+      if (scale_if.req_valid && scale_if.req_ready) begin
+        check(scale_if.req_narrow && scale_if.req_check,
+              "a scale-pair read is narrow and checked against the write tracker");
+      end
+      if (retire_if.valid) begin
+        check_retire();
+      end
+      if (kill_job >= 0 && cycle == kill_at) begin
+        job_kill[kill_job] <= 1'b1;
+        kill_job = -1;
+      end
+      if (kill_clear) begin
+        job_kill <= '0;
+        kill_clear = 1'b0;
+      end
+    end
+  end
+
+  task automatic check_retire();
+    int id;
+    int job;
+    id  = issued[retire_part];
+    job = int'(parts[id].part.job.job);
+    check(retire_if.job == JOB_W'(job), $sformatf("retire job %0d, expected %0d", retire_if.job, job
+          ));
+    check(parts[id].closed, $sformatf("partition %0d retired before its last record", id));
+    if (in_flight[job] == 1) begin
+      check(u_table_hub.outstanding(JOB_W'(job)) == 0 && u_scale_hub.outstanding(JOB_W'(job)) == 0,
+            $sformatf("job %0d retired with reads outstanding", job));
+    end
+    in_flight[job]--;
+    retire_part++;
+    if (in_flight[job] == 0) begin
+      foreach (job_read_line[key]) begin
+        if (int'(key[63:58]) == job) begin
+          job_read_line.delete(key);
+        end
+      end
+      if (waiting[job] == 0) begin
+        job_kill[job] <= 1'b0;
+      end
+    end
+  endtask
+
+  task automatic wait_idle();
+    while (retire_part != issued.size() || to_issue.size() != 0 || part_if.valid) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    check(expected_err.size() == 0, "every expected error was reported");
+    check(record_part == issued.size(), "every partition closed");
+  endtask
+
+  task automatic set_memory(input int latency_min, input int latency_max, input int accept_pct,
+                            input int stall_pct);
+    table_latency_min = latency_min;
+    table_latency_max = latency_max;
+    scale_latency_min = latency_min;
+    scale_latency_max = latency_max;
+    hub_accept_pct = accept_pct;
+    hub_stall_pct = stall_pct;
+  endtask
+
+  // reset in mid-traffic, then a partition in the first cycle after it
+  task automatic run_reset(input int traffic_cycles);
+    job_cfg_t cfg;
+    for (int j = 0; j < 6; j++) begin
+      cfg = random_cfg(50 + j, 3000);
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      add_job(cfg, 1'b0);
+    end
+    repeat (traffic_cycles) @(posedge clk);
+    @(negedge clk);
+    hold_reset = 1'b1;
+    repeat (3) @(negedge clk);
+    check(
+        !block_if.valid && !table_if.req_valid && !scale_if.req_valid && !err_if.valid &&
+          !retire_if.valid,
+        "no valid output during reset");
+    to_issue.delete();
+    issued.delete();
+    expected_err.delete();
+    job_read_line.delete();
+    record_part = 0;
+    record_index = 0;
+    retire_part = 0;
+    slot_counter = 0;
+    kill_job = -1;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      in_flight[j] = 0;
+      waiting[j]   = 0;
+    end
+    cfg = random_cfg(50, 500);
+    build_tables(cfg, FAULT_NONE, 0, 1'b1);
+    add_job(cfg, 1'b0);
+    hold_reset = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    check(rst_n && part_if.valid && part_if.ready,
+          "partition taken in the first cycle after reset");
+    wait_idle();
+  endtask
+
+  // directed fault run: one job per fault kind, and a clean job behind it
+  task automatic run_faults();
+    fault_e kinds[7];
+    kinds = '{
+        FAULT_INVALID,
+        FAULT_ODD,
+        FAULT_BOUNDS,
+        FAULT_SCALE_K,
+        FAULT_SCALE_V,
+        FAULT_TABLE_READ,
+        FAULT_SCALE_READ
+    };
+    for (int k = 0; k < 7; k++) begin
+      for (int rep = 0; rep < 3; rep++) begin
+        job_cfg_t cfg;
+        int blocks;
+        cfg = random_cfg(k * 3 + rep, 1500);
+        cfg.len = $urandom_range(1500, 600);
+        cfg.part_len = 16 * $urandom_range(40, 8);
+        blocks = (cfg.len + 15) / 16;
+        if (kinds[k] == FAULT_BOUNDS) begin
+          cfg.pool_pages = POOL_PAGES_DEFAULT - 1;
+        end
+        build_tables(cfg, kinds[k], $urandom_range(blocks - 1), 1'b0);
+        add_job(cfg, 1'b0);
+      end
+    end
+    wait_idle();
+  endtask
+
+  initial begin
+    job_cfg_t cfg;
+    void'($urandom(SEED_WALKER_MIXED));
+    hold_reset = 1'b1;
+    kill_job = -1;
+    kill_clear = 1'b0;
+    kill_at = 0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    record_part = 0;
+    record_index = 0;
+    retire_part = 0;
+    slot_counter = 0;
+    next_fault_page = FAULT_PAGE_BASE;
+    sink_paced = 1'b0;
+    sink_ready_pct = 70;
+    err_ready_pct = 50;
+    starve_watch = 1'b0;
+    seen_record = 1'b0;
+    starve_cycles = 0;
+    kill_records = 0;
+    hub_outstanding = 16;
+    set_memory(50, 167, 80, 10);
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      in_flight[j] = 0;
+      waiting[j]   = 0;
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    hold_reset = 1'b0;
+    repeat (2) @(posedge clk);
+
+    // basic partitions, including a one-token context and a context ending mid-page
+    cfg = random_cfg(1, 100);
+    cfg.len = 1;
+    cfg.qtok = 1;
+    build_tables(cfg, FAULT_NONE, 0, 1'b0);
+    add_job(cfg, 1'b0);
+    cfg = random_cfg(2, 100);
+    cfg.len = 333;
+    cfg.part_len = 64;
+    build_tables(cfg, FAULT_NONE, 0, 1'b0);
+    add_job(cfg, 1'b0);
+    cfg = random_cfg(3, 100);
+    cfg.len = 4100;
+    cfg.part_len = 4096;
+    cfg.heads = 8;
+    cfg.kv_head = 7;
+    build_tables(cfg, FAULT_NONE, 0, 1'b0);
+    add_job(cfg, 1'b0);
+    wait_idle();
+    $display("tb_walker: basic partitions done, %0d checks", passed);
+
+    // every fault kind
+    run_faults();
+    $display("tb_walker: faults done, %0d checks", passed);
+
+    // a rewritten block table is seen by the next job with the same id and table
+    cfg = random_cfg(5, 100);
+    cfg.len = 700;
+    cfg.part_len = 256;
+    build_tables(cfg, FAULT_NONE, 0, 1'b0);
+    add_job(cfg, 1'b0);
+    wait_idle();
+    build_tables(cfg, FAULT_NONE, 0, 1'b1);
+    add_job(cfg, 1'b0);
+    cfg.job = 6;
+    add_job(cfg, 1'b0);
+    cfg.job = 7;
+    add_job(cfg, 1'b0);
+    wait_idle();
+    $display("tb_walker: table reuse done, %0d checks", passed);
+
+    // kill with reads in flight at the longest latency
+    set_memory(160, 167, 100, 0);
+    for (int rep = 0; rep < 8; rep++) begin
+      cfg = random_cfg(10 + rep, 100);
+      cfg.len = 3000;
+      cfg.part_len = 512;
+      build_tables(cfg, FAULT_NONE, 0, 1'b0);
+      add_job(cfg, 1'b1);
+      kill_job = 10 + rep;
+      kill_at  = cycle + longint'($urandom_range(900, 5));
+      wait_idle();
+    end
+    $display("tb_walker: kill done, %0d checks", passed);
+
+    // block records keep pace with one token per cycle at the longest latency
+    set_memory(167, 167, 100, 0);
+    sink_paced = 1'b1;
+    for (int rep = 0; rep < 6; rep++) begin
+      cfg = random_cfg(20 + rep, 100);
+      cfg.len = (rep < 3) ? 4096 * 2 : 128;
+      cfg.part_len = 4096;
+      build_tables(cfg, FAULT_NONE, 0, 1'b0);
+      add_job(cfg, 1'b0);
+    end
+    for (int rep = 0; rep < 24; rep++) begin
+      cfg = random_cfg(30 + rep, 100);
+      cfg.len = 128;
+      cfg.part_len = 4096;
+      build_tables(cfg, FAULT_NONE, 0, 1'b0);
+      add_job(cfg, 1'b0);
+    end
+    seen_record   = 1'b0;
+    starve_cycles = 0;
+    starve_watch  = 1'b1;
+    wait_idle();
+    starve_watch = 1'b0;
+    $display("tb_walker: paced run starved the sink for %0d cycles", starve_cycles);
+    check(starve_cycles == 0, "block records keep pace with one token per cycle");
+    sink_paced = 1'b0;
+
+    // reset under traffic, at several depths
+    set_memory(50, 167, 80, 10);
+    for (int rep = 0; rep < 4; rep++) begin
+      run_reset($urandom_range(1200, 20));
+    end
+    $display("tb_walker: reset done, %0d checks", passed);
+
+    // mixed random traffic with faults and kills
+    set_memory(50, 167, 80, 10);
+    for (int round = 0; round < 30; round++) begin
+      for (int j = 0; j < 8; j++) begin
+        int job;
+        fault_e fault;
+        bit killable;
+        job = 32 + j;
+        cfg = random_cfg(job, 2500);
+        killable = $urandom_range(99) < 20;
+        fault = (killable || $urandom_range(99) < 60) ? FAULT_NONE :
+            fault_e'($urandom_range(FAULT_SCALE_READ, FAULT_INVALID));
+        if (fault == FAULT_BOUNDS) begin
+          cfg.pool_pages = POOL_PAGES_DEFAULT - 1;
+        end
+        build_tables(cfg, fault, $urandom_range((cfg.len + 15) / 16 - 1), 1'b1);
+        add_job(cfg, killable);
+        if (killable && kill_job < 0) begin
+          kill_job = job;
+          kill_at  = cycle + longint'($urandom_range(1500, 1));
+        end
+      end
+      sink_ready_pct = $urandom_range(100, 30);
+      err_ready_pct  = $urandom_range(100, 20);
+      hub_accept_pct = $urandom_range(100, 40);
+      wait_idle();
+      kill_job   = -1;
+      kill_clear = 1'b1;
+      error_at.delete();
+      @(posedge clk);
+      @(posedge clk);
+    end
+    $display("tb_walker: mixed traffic done, %0d partitions", issued.size());
+    $display("tb_walker: fault records: %0d killed, %0d table, %0d scale, %0d read error",
+             kill_records, fault_records[ST_TABLE_FAULT], fault_records[ST_SCALE_FAULT],
+             fault_records[ST_READ_ERROR]);
+    check(
+        kill_records > 0 && fault_records[ST_TABLE_FAULT] > 0 &&
+          fault_records[ST_SCALE_FAULT] > 0 && fault_records[ST_READ_ERROR] > 0,
+        "every fault cause was seen");
+
+    $display("tb_walker: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

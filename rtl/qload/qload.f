@@ -1,0 +1,2 @@
+rtl/qload/bza_qload_factor.sv
+rtl/qload/bza_qload.sv

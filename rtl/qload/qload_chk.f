@@ -1,0 +1,1 @@
+rtl/qload/bza_qload_chk.sv

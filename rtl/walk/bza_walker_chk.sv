@@ -1,0 +1,120 @@
+module bza_walker_chk
+  import bza_pkg::*;
+  import bza_walk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic part_valid,
+    input logic part_ready,
+    input logic block_valid,
+    input logic block_ready,
+    input block_t block,
+    input logic table_req_valid,
+    input logic table_req_ready,
+    input logic [ADDR_W-1:0] table_req_addr,
+    input logic scale_req_valid,
+    input logic scale_req_ready,
+    input logic [ADDR_W-1:0] scale_req_addr,
+    input logic err_valid,
+    input logic err_ready,
+    input status_e err_status,
+    input logic [ADDR_W-1:0] err_addr,
+    input logic retire_valid,
+
+    input logic [FETCH_SLOTS-1:0] slot_busy,
+    input logic [FETCH_SLOTS-1:0] slot_closed,
+    input logic [FETCH_SLOTS-1:0] closed_set,
+    input logic [FETCH_SLOTS-1:0] slot_alloc,
+    input logic [PEND_W:0] pend_used,
+    input logic [PEND_W:0] pend_wr,
+    input logic [PEND_W:0] pend_req,
+    input logic [PEND_W:0] pend_rd,
+    input logic [PEND_W:0] scale_tag_wr,
+    input logic [PEND_W:0] scale_tag_rd,
+    input logic [$clog2(TABLE_TAGS):0] table_tag_wr,
+    input logic [$clog2(TABLE_TAGS):0] table_tag_rd,
+    input logic [TABLE_OUT_W-1:0] table_out[FETCH_SLOTS]
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes hold until taken
+  assert property (block_valid && !block_ready |=> block_valid && $stable(block));
+  assert property (table_req_valid && !table_req_ready |=> table_req_valid && $stable(
+      table_req_addr
+  ));
+  assert property (scale_req_valid && !scale_req_ready |=> scale_req_valid && $stable(
+      scale_req_addr
+  ));
+  assert property (err_valid && !err_ready |=> err_valid && $stable(
+      err_status
+  ) && $stable(
+      err_addr
+  ));
+
+  // read alignment
+  assert property (table_req_valid |-> table_req_addr[5:0] == '0);
+  assert property (scale_req_valid |-> scale_req_addr[2:0] == '0);
+
+  // block records
+  assert property (block_valid && block.fault |-> block.last);
+  assert property (block_valid && !block.fault |-> block.tokens != '0 &&
+                   (32'(block.offset) + 32'(block.tokens)) <= PAGE_TOKENS);
+  assert property (block_valid && !block.fault |-> block.k_addr[6:0] == '0 &&
+                   block.v_addr == block.k_addr + ADDR_W'(PAGE_BYTES));
+  assert property (block_valid && !block.fault |-> block.offset == block.pos[3:0]);
+
+  // one closing record per partition
+  for (genvar s = 0; s < FETCH_SLOTS; s++) begin : g_slot
+    assert property (closed_set[s] |-> slot_busy[s] && !slot_closed[s]);
+    assert property (slot_alloc[s] |-> !slot_busy[s]);
+    assert property (table_out[s] <= TABLE_OUT_W'(PREFETCH_AHEAD + 1));
+  end
+  assert property (part_valid && part_ready |-> $onehot(slot_alloc));
+  assert property (retire_valid |-> $past(slot_busy) != '0);
+
+  // pending buffer order and occupancy
+  assert property (pend_used <= (PEND_W + 1)'(PEND_DEPTH));
+  assert property ((pend_wr - pend_rd) <= (PEND_W + 1)'(PEND_DEPTH));
+  assert property ((pend_req - pend_rd) <= (pend_wr - pend_rd));
+  assert property ((scale_tag_wr - scale_tag_rd) <= (pend_req - pend_rd));
+  assert property ((table_tag_wr - table_tag_rd) <= ($clog2(TABLE_TAGS) + 1)'(TABLE_TAGS));
+
+endmodule
+
+bind bza_walker bza_walker_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .part_valid     (part.valid),
+    .part_ready     (part.ready),
+    .block_valid    (blocks.valid),
+    .block_ready    (blocks.ready),
+    .block          (blocks.block),
+    .table_req_valid(table_rd.req_valid),
+    .table_req_ready(table_rd.req_ready),
+    .table_req_addr (table_rd.req_addr),
+    .scale_req_valid(scale_rd.req_valid),
+    .scale_req_ready(scale_rd.req_ready),
+    .scale_req_addr (scale_rd.req_addr),
+    .err_valid      (err.valid),
+    .err_ready      (err.ready),
+    .err_status     (err.status),
+    .err_addr       (err.addr),
+    .retire_valid   (retire.valid),
+    .slot_busy      (slot_busy),
+    .slot_closed    (slot_closed),
+    .closed_set     (closed_set),
+    .slot_alloc     (slot_alloc),
+    .pend_used      (u_xlate.pend_used),
+    .pend_wr        (u_out.wr_ptr),
+    .pend_req       (u_out.req_ptr),
+    .pend_rd        (u_out.rd_ptr),
+    .scale_tag_wr   (u_out.tag_wr),
+    .scale_tag_rd   (u_out.tag_rd),
+    .table_tag_wr   (u_prefetch.pending_wr),
+    .table_tag_rd   (u_prefetch.pending_rd),
+    .table_out      (table_out)
+);

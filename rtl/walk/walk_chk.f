@@ -1,0 +1,1 @@
+rtl/walk/bza_walker_chk.sv
