@@ -332,8 +332,9 @@ are cleared by writing 1. "WO" registers read as zero.
      - ``ERR_ADDR_LO``, ``_HI``
      - RO
      - 0
-     - the faulting address, where the status has one (table, scale, read and
-       write errors), else 0
+     - the faulting address: the block-table entry (TABLE_FAULT), the scale
+       (SCALE_FAULT, the pair address plus 4 when the V scale is the bad one),
+       the first address of the failing burst (READ_ERROR, WRITE_ERROR), else 0
    * - 0x110
      - ``ERR_CLEAR``
      - WO
