@@ -1,0 +1,227 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "memory.h"
+#include "rng.h"
+
+namespace tb {
+
+constexpr int kReadPorts = 4;
+constexpr int kBeatBytes = 64;
+constexpr uint8_t kRespOkay = 0;
+constexpr uint8_t kRespExokay = 1;
+constexpr uint8_t kRespSlverr = 2;
+constexpr uint8_t kRespDecerr = 3;
+
+struct ReadPortIn {
+  bool arready = false;
+  bool rvalid = false;
+  uint8_t rid = 0;
+  uint8_t rresp = 0;
+  bool rlast = false;
+  uint8_t rdata[kBeatBytes] = {};
+};
+
+struct ReadPortOut {
+  bool arvalid = false;
+  uint8_t arid = 0;
+  uint64_t araddr = 0;
+  uint8_t arlen = 0;
+  uint8_t arsize = 0;
+  uint8_t arburst = 0;
+  bool rready = false;
+};
+
+struct WritePortIn {
+  bool awready = false;
+  bool wready = false;
+  bool bvalid = false;
+  uint8_t bid = 0;
+  uint8_t bresp = 0;
+};
+
+struct WritePortOut {
+  bool awvalid = false;
+  uint8_t awid = 0;
+  uint64_t awaddr = 0;
+  uint8_t awlen = 0;
+  uint8_t awsize = 0;
+  uint8_t awburst = 0;
+  bool wvalid = false;
+  uint8_t wdata[kBeatBytes] = {};
+  uint64_t wstrb = 0;
+  bool wlast = false;
+  bool bready = false;
+};
+
+struct AxiConfig {
+  int latency_min = 50;
+  int latency_max = 167;
+  double r_stall = 0.1;      // rvalid withheld, per cycle and port
+  double ar_stall = 0.0;     // arready low
+  double aw_stall = 0.0;
+  double w_stall = 0.0;
+  double b_stall = 0.0;      // bvalid withheld
+  double interleave = 0.5;   // chance of changing burst between two beats
+  int rready_low_limit = 256;
+};
+
+// an error rule answers every beat that overlaps [lo, hi) with resp, or every
+// beat of an overlapping burst when whole_burst is set
+struct ErrorRule {
+  uint64_t lo = 0;
+  uint64_t hi = 0;
+  bool write = false;
+  uint8_t resp = kRespSlverr;
+  bool whole_burst = false;
+};
+
+// extra first-beat latency for bursts that overlap [lo, hi)
+struct LatencyRule {
+  uint64_t lo = 0;
+  uint64_t hi = 0;
+  int extra = 0;
+};
+
+struct ReadBurst {
+  uint64_t serial = 0;
+  int port = 0;
+  uint8_t id = 0;
+  uint64_t addr = 0;
+  int len = 0;
+  int size = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t ready_cycle = 0;
+  int beat = 0;
+  bool error_burst = false;
+
+  int beat_bytes() const { return 1 << size; }
+  uint64_t end() const { return addr + static_cast<uint64_t>(len + 1) * beat_bytes(); }
+  uint64_t beat_addr(int index) const { return addr + static_cast<uint64_t>(index) * beat_bytes(); }
+};
+
+struct WriteBurst {
+  uint64_t serial = 0;
+  uint8_t id = 0;
+  uint64_t addr = 0;
+  int len = 0;
+  uint64_t accept_cycle = 0;
+  int beats = 0;
+  bool done = false;
+  uint8_t resp = kRespOkay;
+  std::vector<std::vector<uint8_t>> held;                // beats kept until the burst is complete
+
+  uint64_t end() const { return addr + static_cast<uint64_t>(len + 1) * kBeatBytes; }
+};
+
+class AxiObserver {
+ public:
+  virtual ~AxiObserver() = default;
+  virtual void on_read_address(const ReadBurst &) {}
+  virtual void on_read_beat(const ReadBurst &, int, uint8_t) {}
+  virtual void on_write_address(WriteBurst &) {}
+  virtual void on_write_beat(WriteBurst &, int, uint64_t, const uint8_t *, uint64_t) {}
+  virtual void on_write_response(const WriteBurst &) {}
+};
+
+struct PortStats {
+  uint64_t bursts = 0;
+  uint64_t kv_beats = 0;
+  uint64_t meta_beats = 0;
+  uint64_t outstanding_sum = 0;
+  int outstanding_max = 0;
+  uint64_t cycles = 0;
+};
+
+class AxiMemory {
+ public:
+  AxiMemory(Memory &memory, uint64_t seed);
+
+  AxiConfig config;
+  std::vector<ErrorRule> error_rules;
+  std::vector<LatencyRule> latency_rules;
+
+  void add_observer(AxiObserver *observer) { observers_.push_back(observer); }
+
+  // inputs for the coming clock edge
+  void drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &write, bool in_reset);
+  // outputs seen before the edge; commits the handshakes of the edge
+  void sample(const std::array<ReadPortOut, kReadPorts> &read, const WritePortOut &write,
+              bool in_reset, uint64_t cycle);
+  // memory system reset: every transfer in flight is dropped
+  void reset();
+
+  uint8_t read_resp(uint64_t lo, uint64_t hi, bool write) const;
+  bool any_error(uint64_t addr, size_t len, bool write) const;
+
+  int outstanding(int port) const { return static_cast<int>(ports_[port].bursts.size()); }
+  size_t writes_in_flight() const { return write_.bursts.size() + write_.responses.size(); }
+  bool idle() const;
+  const PortStats &stats(int port) const { return ports_[port].stats; }
+  uint64_t write_beats() const { return write_.beats; }
+  void clear_stats();
+
+ private:
+  struct Presented {
+    bool valid = false;
+    size_t index = 0;
+    uint8_t id = 0;
+    int beat = 0;
+    uint8_t resp = 0;
+    bool last = false;
+  };
+
+  struct ReadPort {
+    Rng rng;
+    std::vector<ReadBurst> bursts;
+    Presented presented;
+    uint8_t current_id = 0xFF;
+    bool arready = false;
+    int rready_low = 0;
+    PortStats stats;
+  };
+
+  struct PendingBeat {
+    uint8_t data[kBeatBytes];
+    uint64_t strobe;
+    bool last;
+  };
+
+  struct Response {
+    WriteBurst burst;
+    uint64_t ready_cycle;
+  };
+
+  struct WritePort {
+    Rng rng;
+    std::deque<WriteBurst> bursts;      // AW accepted, W beats still due
+    std::deque<PendingBeat> early;      // W beats ahead of their AW
+    std::deque<Response> responses;     // per arrival, answered per ID in order
+    bool presented = false;
+    size_t presented_index = 0;
+    bool awready = false;
+    bool wready = false;
+    uint64_t beats = 0;
+  };
+
+  int draw_latency(Rng &rng, uint64_t lo, uint64_t hi) const;
+  void accept_read(int port, const ReadPortOut &out, uint64_t cycle);
+  void accept_write_address(const WritePortOut &out, uint64_t cycle);
+  void accept_write_beat(const uint8_t *data, uint64_t strobe, bool last, uint64_t cycle);
+  void apply_beat(WriteBurst &burst, const uint8_t *data, uint64_t strobe, bool last,
+                  uint64_t cycle);
+
+  Memory &memory_;
+  Rng data_rng_;
+  uint64_t cycle_ = 0;
+  uint64_t serial_ = 0;
+  std::array<ReadPort, kReadPorts> ports_;
+  WritePort write_;
+  std::vector<AxiObserver *> observers_;
+};
+
+}  // namespace tb

@@ -1,0 +1,318 @@
+#include <fcntl.h>
+#include <signal.h>
+#include <spawn.h>
+#include <sys/stat.h>
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <map>
+#include <sstream>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "bench.h"
+#include "registry.h"
+#include "report.h"
+
+extern char **environ;
+
+namespace tb {
+
+std::vector<TestInfo> &registry() {
+  static std::vector<TestInfo> tests;
+  return tests;
+}
+
+}  // namespace tb
+
+namespace {
+
+struct Args {
+  std::string test;
+  std::string list;
+  std::string known;
+  std::string rows8_binary;
+  std::string log_dir = "build/tb/logs";
+  uint64_t seed = 0;
+  bool seed_given = false;
+  int jobs = 0;
+  int timeout = 1800;
+  bool trace = false;
+  bool list_tests = false;
+  std::vector<std::string> forward;   // +verilator+ options for the children
+};
+
+bool plusarg(const std::string &arg, const char *name, std::string *value) {
+  const std::string prefix = std::string("+") + name + "=";
+  if (arg.compare(0, prefix.size(), prefix) != 0) return false;
+  *value = arg.substr(prefix.size());
+  return true;
+}
+
+Args parse(int argc, char **argv) {
+  Args args;
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    std::string value;
+    if (plusarg(arg, "test", &value)) {
+      args.test = value;
+    } else if (plusarg(arg, "seed", &value)) {
+      args.seed = std::strtoull(value.c_str(), nullptr, 0);
+      args.seed_given = true;
+    } else if (plusarg(arg, "list", &value)) {
+      args.list = value;
+    } else if (plusarg(arg, "known", &value)) {
+      args.known = value;
+    } else if (plusarg(arg, "rows8", &value)) {
+      args.rows8_binary = value;
+    } else if (plusarg(arg, "logs", &value)) {
+      args.log_dir = value;
+    } else if (plusarg(arg, "jobs", &value)) {
+      args.jobs = std::atoi(value.c_str());
+    } else if (plusarg(arg, "timeout", &value)) {
+      args.timeout = std::atoi(value.c_str());
+    } else if (arg == "+trace") {
+      args.trace = true;
+    } else if (arg == "+tests") {
+      args.list_tests = true;
+    } else if (arg.rfind("+verilator+", 0) == 0) {
+      args.forward.push_back(arg);
+    } else {
+      fprintf(stderr, "unknown argument %s\n", arg.c_str());
+      std::exit(2);
+    }
+  }
+  return args;
+}
+
+const tb::TestInfo *find_test(const std::string &name) {
+  for (const auto &test : tb::registry())
+    if (test.name == name) return &test;
+  return nullptr;
+}
+
+int run_one(const Args &args, int argc, char **argv) {
+  const tb::TestInfo *test = find_test(args.test);
+  if (!test) {
+    printf("RESULT FAIL no test named %s\n", args.test.c_str());
+    return 1;
+  }
+  const uint64_t seed = args.seed_given ? args.seed : test->seed;
+  tb::bench_options.argc = argc;
+  tb::bench_options.argv = const_cast<const char **>(argv);
+  tb::bench_options.trace = args.trace;
+  tb::bench_options.trace_path = "build/tb/" + test->name + ".fst";
+  printf("test %s seed %llu ROWS %d\n", test->name.c_str(), static_cast<unsigned long long>(seed),
+         tb::Bench::rows());
+  fflush(stdout);
+
+  auto &report = tb::Report::get();
+  if (tb::Bench::rows() < test->min_rows) {
+    printf("RESULT FAIL needs a build with ROWS %d or more\n", test->min_rows);
+    return 1;
+  }
+  try {
+    test->body(seed);
+  } catch (const tb::Fatal &) {
+  } catch (const std::exception &failure) {
+    report.error("exception: %s", failure.what());
+  }
+  if (report.errors() == 0) {
+    printf("RESULT PASS\n");
+    return 0;
+  }
+  printf("RESULT FAIL %d errors, first: %s\n", report.errors(), report.first_error().c_str());
+  return 1;
+}
+
+struct Entry {
+  std::string name;
+  bool rows8 = false;
+  std::string known;
+};
+
+std::vector<Entry> read_list(const std::string &path) {
+  std::vector<Entry> entries;
+  std::ifstream file(path);
+  if (!file) {
+    fprintf(stderr, "cannot read %s\n", path.c_str());
+    std::exit(2);
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    const auto hash = line.find('#');
+    if (hash != std::string::npos) line.resize(hash);
+    std::istringstream words(line);
+    Entry entry;
+    if (!(words >> entry.name)) continue;
+    std::string build;
+    if (words >> build) entry.rows8 = build == "rows8";
+    entries.push_back(entry);
+  }
+  return entries;
+}
+
+std::map<std::string, std::string> read_known(const std::string &path) {
+  std::map<std::string, std::string> known;
+  if (path.empty()) return known;
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream words(line);
+    std::string name;
+    if (!(words >> name)) continue;
+    std::string reason;
+    std::getline(words, reason);
+    reason.erase(0, reason.find_first_not_of(" \t"));
+    known[name] = reason;
+  }
+  return known;
+}
+
+std::string last_result(const std::string &log) {
+  std::ifstream file(log);
+  std::string line;
+  std::string result;
+  while (std::getline(file, line))
+    if (line.rfind("RESULT ", 0) == 0) result = line.substr(7);
+  return result;
+}
+
+struct Child {
+  pid_t pid;
+  size_t entry;
+  std::chrono::steady_clock::time_point start;
+  std::string log;
+};
+
+int run_list(const Args &args) {
+  std::vector<Entry> entries = read_list(args.list);
+  const auto known = read_known(args.known);
+  for (auto &entry : entries) {
+    const auto found = known.find(entry.name);
+    if (found != known.end()) entry.known = found->second;
+  }
+  mkdir("build", 0755);
+  mkdir("build/tb", 0755);
+  mkdir(args.log_dir.c_str(), 0755);
+
+  std::string self(4096, '\0');
+  const ssize_t length = readlink("/proc/self/exe", self.data(), self.size() - 1);
+  self.resize(length > 0 ? length : 0);
+
+  const int jobs = args.jobs > 0 ? args.jobs : static_cast<int>(std::thread::hardware_concurrency());
+  std::vector<Child> running;
+  std::vector<std::string> lines(entries.size());
+  size_t next = 0;
+  int passed = 0;
+  int failed = 0;
+  int known_failed = 0;
+
+  while (next < entries.size() || !running.empty()) {
+    while (next < entries.size() && static_cast<int>(running.size()) < std::max(jobs, 1)) {
+      const Entry &entry = entries[next];
+      const std::string binary = entry.rows8 ? args.rows8_binary : self;
+      const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
+      const std::string log = args.log_dir + "/" + entry.name + "." + build + ".log";
+      std::vector<std::string> child_args = {binary, "+test=" + entry.name, "+verilator+rand+reset+2"};
+      for (const auto &option : args.forward) child_args.push_back(option);
+      std::vector<char *> argv;
+      for (auto &arg : child_args) argv.push_back(arg.data());
+      argv.push_back(nullptr);
+      posix_spawn_file_actions_t actions;
+      posix_spawn_file_actions_init(&actions);
+      posix_spawn_file_actions_addopen(&actions, 1, log.c_str(), O_WRONLY | O_CREAT | O_TRUNC, 0644);
+      posix_spawn_file_actions_adddup2(&actions, 1, 2);
+      pid_t pid = 0;
+      if (binary.empty() || posix_spawn(&pid, binary.c_str(), &actions, nullptr, argv.data(), environ) != 0) {
+        lines[next] = "FAIL  " + entry.name + " [" + build + "]: cannot start " + binary;
+      } else {
+        running.push_back(Child{pid, next, std::chrono::steady_clock::now(), log});
+      }
+      posix_spawn_file_actions_destroy(&actions);
+      next++;
+    }
+
+    for (size_t i = 0; i < running.size();) {
+      Child &child = running[i];
+      int status = 0;
+      const pid_t done = waitpid(child.pid, &status, WNOHANG);
+      const double seconds =
+          std::chrono::duration<double>(std::chrono::steady_clock::now() - child.start).count();
+      if (done == 0 && seconds < args.timeout) {
+        i++;
+        continue;
+      }
+      const Entry &entry = entries[child.entry];
+      const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
+      std::string result;
+      bool pass = false;
+      if (done == 0) {
+        kill(child.pid, SIGKILL);
+        waitpid(child.pid, &status, 0);
+        result = "killed after " + std::to_string(args.timeout) + " s";
+      } else {
+        result = last_result(child.log);
+        pass = WIFEXITED(status) && WEXITSTATUS(status) == 0 && result == "PASS";
+        if (result.empty())
+          result = WIFSIGNALED(status) ? "crashed with signal " + std::to_string(WTERMSIG(status))
+                                       : "ended without a result";
+        if (result.rfind("FAIL ", 0) == 0) result = result.substr(5);
+      }
+      char timing[32];
+      snprintf(timing, sizeof timing, "%.1f s", seconds);
+      std::string line;
+      if (pass) {
+        line = "PASS  " + entry.name + " [" + build + "] " + timing;
+        if (!entry.known.empty()) line += " (listed as a known issue, now passes)";
+      } else if (!entry.known.empty()) {
+        line = "KNOWN " + entry.name + " [" + build + "] " + timing + ": " + result + " (known issue: " +
+               entry.known + ")";
+      } else {
+        line = "FAIL  " + entry.name + " [" + build + "] " + timing + ": " + result + " (log " + child.log + ")";
+      }
+      printf("%s\n", line.c_str());
+      fflush(stdout);
+      if (pass)
+        passed++;
+      else if (!entry.known.empty())
+        known_failed++;
+      else
+        failed++;
+      running.erase(running.begin() + i);
+    }
+    if (!running.empty()) std::this_thread::sleep_for(std::chrono::milliseconds(20));
+  }
+  for (size_t i = 0; i < entries.size(); i++)
+    if (!lines[i].empty()) {
+      printf("%s\n", lines[i].c_str());
+      failed++;
+    }
+
+  printf("%d passed, %d failed\n", passed, failed);
+  if (known_failed > 0) printf("%d known issues failed as listed\n", known_failed);
+  return failed == 0 ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  setvbuf(stdout, nullptr, _IOLBF, 0);
+  const Args args = parse(argc, argv);
+  if (args.list_tests) {
+    for (const auto &test : tb::registry()) printf("%s\n", test.name.c_str());
+    return 0;
+  }
+  if (!args.test.empty()) return run_one(args, argc, argv);
+  if (!args.list.empty()) return run_list(args);
+  fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+trace] | +list=FILE [+known=FILE] [+rows8=BINARY] [+jobs=N]\n",
+          argv[0]);
+  return 2;
+}

@@ -1,0 +1,52 @@
+#include "report.h"
+
+#include <cstdarg>
+#include <cstdio>
+
+namespace tb {
+
+Report &Report::get() {
+  static Report report;
+  return report;
+}
+
+void Report::error(const char *format, ...) {
+  if (errors_ >= kPrintLimit) {
+    // a broken run stops here rather than formatting millions of messages
+    if (++errors_ >= kErrorLimit) fatal("%d errors, test stopped", errors_);
+    return;
+  }
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  if (errors_ == 0) first_ = text;
+  errors_++;
+  printf("ERROR @%llu: %s\n", static_cast<unsigned long long>(cycle()), text);
+  if (errors_ == kPrintLimit) printf("ERROR: further errors are counted but not printed\n");
+}
+
+void Report::info(const char *format, ...) {
+  if (quiet_) return;
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  printf("@%llu: %s\n", static_cast<unsigned long long>(cycle()), text);
+}
+
+void Report::fatal(const char *format, ...) {
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  if (errors_ == 0) first_ = text;
+  errors_++;
+  printf("FATAL @%llu: %s\n", static_cast<unsigned long long>(cycle()), text);
+  throw Fatal(text);
+}
+
+}  // namespace tb

@@ -1,0 +1,45 @@
+#pragma once
+
+#include <cstdint>
+#include <stdexcept>
+#include <string>
+
+namespace tb {
+
+// thrown to stop the running test at once
+struct Fatal : std::runtime_error {
+  explicit Fatal(const std::string &what) : std::runtime_error(what) {}
+};
+
+class Report {
+ public:
+  static Report &get();
+
+  void error(const char *format, ...) __attribute__((format(printf, 2, 3)));
+  void info(const char *format, ...) __attribute__((format(printf, 2, 3)));
+  [[noreturn]] void fatal(const char *format, ...) __attribute__((format(printf, 2, 3)));
+
+  int errors() const { return errors_; }
+  const std::string &first_error() const { return first_; }
+  void set_cycle_source(const uint64_t *cycle) { cycle_ = cycle; }
+  void set_quiet(bool quiet) { quiet_ = quiet; }
+  uint64_t cycle() const { return cycle_ ? *cycle_ : 0; }
+
+ private:
+  static constexpr int kPrintLimit = 50;
+  static constexpr int kErrorLimit = 10000;
+  int errors_ = 0;
+  bool quiet_ = false;
+  std::string first_;
+  const uint64_t *cycle_ = nullptr;
+};
+
+#define TB_ERROR(...) ::tb::Report::get().error(__VA_ARGS__)
+#define TB_INFO(...) ::tb::Report::get().info(__VA_ARGS__)
+#define TB_FATAL(...) ::tb::Report::get().fatal(__VA_ARGS__)
+#define TB_CHECK(cond, ...)                 \
+  do {                                      \
+    if (!(cond)) TB_ERROR(__VA_ARGS__);     \
+  } while (0)
+
+}  // namespace tb

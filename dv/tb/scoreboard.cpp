@@ -1,0 +1,531 @@
+#include "scoreboard.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <string>
+
+#include "reference.h"
+#include "report.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint8_t kWidResult = 0;
+constexpr uint8_t kWidCompletion = 1;
+constexpr uint8_t kWidAppend = 2;
+
+std::vector<std::pair<uint64_t, uint64_t>> strobe_runs(uint64_t addr, uint64_t strobe) {
+  std::vector<std::pair<uint64_t, uint64_t>> runs;
+  int i = 0;
+  while (i < 64) {
+    if (!((strobe >> i) & 1)) {
+      i++;
+      continue;
+    }
+    int j = i;
+    while (j < 64 && ((strobe >> j) & 1)) j++;
+    runs.emplace_back(addr + i, addr + j);
+    i = j;
+  }
+  return runs;
+}
+
+std::string status_list(const std::vector<uint8_t> &statuses) {
+  std::string text;
+  for (auto status : statuses) {
+    if (!text.empty()) text += " or ";
+    text += status_name(status);
+  }
+  return text;
+}
+
+}  // namespace
+
+Scoreboard::Scoreboard(Memory &memory, Memory &reference, AxiMemory &axi, const uint64_t &cycle)
+    : mem_(memory), ref_(reference), axi_(axi), cycle_(cycle) {}
+
+void Scoreboard::set_rings(uint64_t desc_base, int desc_log2, uint64_t cpl_base, int cpl_log2) {
+  for (auto it = regions_.begin(); it != regions_.end();)
+    it = it->second.kind == Kind::Completion ? regions_.erase(it) : std::next(it);
+  desc_base_ = desc_base;
+  desc_entries_ = 1u << desc_log2;
+  cpl_base_ = cpl_base;
+  cpl_log2_ = cpl_log2;
+  add_region(cpl_base, cpl_base + (uint64_t{16} << cpl_log2), nullptr, Kind::Completion);
+}
+
+void Scoreboard::ring_reset() {
+  desc_announced_ = 0;
+  desc_fetched_ = 0;
+  cpl_prod_ = 0;
+  cpl_cons_ = 0;
+  record_writes_ = 0;
+}
+
+void Scoreboard::reset() {
+  ring_reset();
+  bursts_.clear();
+  for (auto &[index, job] : active_) {
+    job->discarded = true;
+    retired_.push_back(std::move(job));
+  }
+  active_.clear();
+  for (auto it = regions_.begin(); it != regions_.end();)
+    it = (it->second.job && it->second.job->discarded) ? regions_.erase(it) : std::next(it);
+  for (auto it = pending_.begin(); it != pending_.end();)
+    it = it->second.job->discarded ? pending_.erase(it) : std::next(it);
+}
+
+const Job *Scoreboard::find(uint16_t index) const {
+  const auto found = active_.find(index);
+  if (found != active_.end()) return found->second.get();
+  for (auto it = order_.rbegin(); it != order_.rend(); ++it)
+    if ((*it)->index == index) return *it;
+  return nullptr;
+}
+
+void Scoreboard::add_region(uint64_t lo, uint64_t hi, Job *job, Kind kind) {
+  // buffers of jobs that have ended may be handed to new jobs
+  auto it = regions_.upper_bound(lo);
+  if (it != regions_.begin()) --it;
+  while (it != regions_.end() && it->first < hi) {
+    if (it->second.end <= lo) {
+      ++it;
+      continue;
+    }
+    const Job *owner = it->second.job;
+    if (!owner || !owner->done)
+      TB_FATAL("testbench: buffer [0x%" PRIx64 ", 0x%" PRIx64 ") overlaps a buffer in use", lo, hi);
+    it = regions_.erase(it);
+  }
+  regions_[lo] = Region{hi, job, kind};
+}
+
+const Scoreboard::Region *Scoreboard::region_at(uint64_t addr, uint64_t *start) const {
+  auto it = regions_.upper_bound(addr);
+  if (it == regions_.begin()) return nullptr;
+  --it;
+  if (addr >= it->second.end) return nullptr;
+  *start = it->first;
+  return &it->second;
+}
+
+Job &Scoreboard::register_job(uint16_t index, const Descriptor &desc, const Config &cfg,
+                              const Expect &expect) {
+  if (active_.count(index))
+    TB_FATAL("testbench: descriptor index %u reused while its job is pending", index);
+  auto owned = std::make_unique<Job>();
+  Job &job = *owned;
+  job.index = index;
+  job.desc = desc;
+  job.cfg = cfg;
+  job.expect = expect;
+  job.submit_cycle = cycle_;
+  desc.encode(job.desc_bytes);
+  job.valid = descriptor_valid(desc, cfg);
+
+  if (job.valid) {
+    const uint32_t len = desc.len;
+    const int n = desc.n();
+    const uint32_t rows = 8 * n;
+    const uint32_t blocks = (len + kPageTokens - 1) / kPageTokens;
+    job.entries.resize(blocks);
+    for (uint32_t b = 0; b < blocks; b++) job.entries[b] = ref_.read32(desc.table_ptr + 4 * b);
+
+    add_region(desc.out_ptr, desc.out_ptr + kQueryRowBytes * rows, &job, Kind::Output);
+    add_region(desc.out_ptr + kLseOffset, desc.out_ptr + kLseOffset + 4 * rows, &job, Kind::Output);
+    const uint32_t parts = partition_count(len, cfg.part_len);
+    if (parts > 1)
+      for (uint32_t p = 0; p < parts; p++) {
+        const uint64_t base = desc.scratch_ptr + uint64_t{kScratchPartBytes} * p;
+        add_region(base, base + kScratchRowBytes * rows, &job, Kind::Scratch);
+      }
+
+    const uint32_t read_len = desc.append() ? len - n : len;
+    if (desc.append()) {
+      for (int t = 0; t < n; t++) {
+        const uint32_t pos = len - n + t;
+        const uint32_t entry = job.entries[pos / kPageTokens];
+        if (!table_entry_valid(entry, cfg)) continue;
+        const uint64_t k_page = entry + 2 * desc.kv_head;
+        for (uint64_t page : {k_page, k_page + 1}) {
+          const uint64_t line = page_addr(cfg, page) + kTokenBytes * (pos % kPageTokens);
+          add_region(line, line + kTokenBytes, &job, Kind::Append);
+          pending_[line] = PendingWrite{line + kTokenBytes, &job};
+        }
+        if (pos % kPageTokens == 0) {
+          const uint64_t pair = cfg.scale_base + 4 * k_page;
+          add_region(pair, pair + 8, &job, Kind::Append);
+          pending_[pair] = PendingWrite{pair + 8, &job};
+        }
+      }
+    }
+
+    for (uint32_t b = 0; b * kPageTokens < read_len; b++) {
+      const uint32_t entry = job.entries[b];
+      if (!table_entry_valid(entry, cfg)) continue;
+      const int count = static_cast<int>(std::min(read_len - b * kPageTokens, kPageTokens));
+      const uint64_t k_page = entry + 2 * desc.kv_head;
+      for (uint64_t page : {k_page, k_page + 1}) {
+        const uint64_t addr = page_addr(cfg, page);
+        job.segments.push_back(Job::Segment{addr, 0, 2 * count});
+        auto &counts = lines_[addr].expected;
+        for (int l = 0; l < 2 * count; l++) counts[l]++;
+      }
+    }
+  }
+
+  run_model(job);
+  active_[index] = std::move(owned);
+  return job;
+}
+
+void Scoreboard::run_model(Job &job) {
+  const bza_model::ReadFn read = [this](uint64_t addr, uint8_t *dst, size_t len) {
+    ref_.read(addr, dst, len);
+  };
+  const bza_model::ErrorFn error = [this](uint64_t addr, size_t len, bool is_write) {
+    return axi_.any_error(addr, len, is_write);
+  };
+  try {
+    job.model = bza_model::run_job(read, error, job.cfg, job.desc_bytes, job.index, sequences_);
+    job.model_ran = kModelBuilt;
+  } catch (const std::exception &failure) {
+    TB_ERROR("reference model failed on job %u: %s", job.index, failure.what());
+    return;
+  }
+  for (const auto &write : job.model.writes) ref_.write(write.addr, write.data.data(), write.data.size());
+}
+
+void Scoreboard::doorbell(uint16_t prod) {
+  const uint16_t queued = static_cast<uint16_t>(prod - desc_fetched_);
+  if (queued > desc_entries_) return;
+  desc_announced_ = prod;
+  if (first_doorbell_cycle == 0) first_doorbell_cycle = cycle_;
+}
+
+void Scoreboard::on_read_address(const ReadBurst &burst) {
+  if (keep_read_log) reads.push_back(ReadLog{cycle_, burst.port, burst.id, burst.addr, burst.end()});
+
+  for (auto it = pending_.lower_bound(burst.addr > 128 ? burst.addr - 128 : 0);
+       it != pending_.end() && it->first < burst.end(); ++it) {
+    if (it->second.end <= burst.addr) continue;
+    TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") before the append write of job %u "
+             "to 0x%" PRIx64 " is acknowledged",
+             burst.port, burst.id, burst.addr, burst.end(), it->second.job->index, it->first);
+  }
+
+  const uint64_t desc_end = desc_base_ + uint64_t{64} * desc_entries_;
+  if (burst.addr < desc_end && burst.end() > desc_base_) {
+    for (uint64_t addr = burst.addr; addr < burst.end(); addr += 64) {
+      const uint32_t slot = static_cast<uint32_t>((addr - desc_base_) / 64);
+      if (desc_fetched_ == desc_announced_) {
+        TB_ERROR("descriptor slot %u read with no descriptor announced (DESC_PROD %u)", slot,
+                 desc_announced_);
+      } else if (slot != desc_fetched_ % desc_entries_) {
+        TB_ERROR("descriptor slot %u read, next in order is %u", slot, desc_fetched_ % desc_entries_);
+      }
+      desc_fetched_++;
+    }
+  }
+
+  const uint64_t pool_end = pool_.pool_base + uint64_t{kPageBytes} * pool_.pool_pages;
+  const bool in_pool = burst.addr >= pool_.pool_base && burst.end() <= pool_end;
+  const bool touches_pool = burst.addr < pool_end && burst.end() > pool_.pool_base;
+  if (burst.id < 8) {
+    if (!in_pool) {
+      TB_ERROR("rd%d KV ID %d reads 0x%" PRIx64 " outside the pool", burst.port, burst.id, burst.addr);
+      return;
+    }
+    for (uint64_t addr = burst.addr; addr < burst.end(); addr += 64) {
+      const uint64_t page = addr & ~uint64_t{kPageBytes - 1};
+      const int line = static_cast<int>((addr % kPageBytes) / 64);
+      auto &counts = lines_[page];
+      counts.observed[line]++;
+      kv_lines_requested++;
+      if (counts.observed[line] > counts.expected[line])
+        TB_ERROR("KV line 0x%" PRIx64 " read %d times, the submitted jobs need it %d times", addr,
+                 counts.observed[line], counts.expected[line]);
+    }
+  } else if (touches_pool) {
+    TB_ERROR("rd%d metadata ID %d reads the pool at 0x%" PRIx64, burst.port, burst.id, burst.addr);
+  }
+}
+
+void Scoreboard::on_read_beat(const ReadBurst &burst, int beat, uint8_t resp) {
+  if (burst.id < 8) kv_beats++;
+  if (resp == kRespSlverr || resp == kRespDecerr)
+    read_errors.push_back(ErrorBeat{cycle_, burst.addr, burst.end(), burst.beat_addr(beat)});
+}
+
+void Scoreboard::on_write_address(WriteBurst &burst) {
+  BurstInfo &info = bursts_[burst.serial];
+  const uint64_t ring_end = cpl_base_ + (uint64_t{16} << cpl_log2_);
+  if (burst.addr < ring_end && burst.end() > cpl_base_) {
+    info.kind = Kind::Completion;
+    info.known = true;
+    if (burst.id != kWidCompletion)
+      TB_ERROR("completion ring written with awid %d", burst.id);
+    const uint16_t unread = static_cast<uint16_t>(record_writes_ - cpl_cons_);
+    if (unread >= (1u << cpl_log2_))
+      TB_ERROR("record write issued with %u records unconsumed in a ring of %u", unread,
+               1u << cpl_log2_);
+    record_writes_++;
+  } else if (burst.id == kWidCompletion) {
+    TB_ERROR("awid 1 used for 0x%" PRIx64 ", outside the completion ring", burst.addr);
+  }
+}
+
+void Scoreboard::on_write_beat(WriteBurst &burst, int, uint64_t addr, const uint8_t *data,
+                               uint64_t strobe) {
+  BurstInfo &info = bursts_[burst.serial];
+  if (keep_write_log) writes.push_back(WriteLog{cycle_, addr, strobe});
+  if (strobe == 0) return;
+
+  if (info.known && info.kind == Kind::Completion) {
+    int first = 0;
+    while (!((strobe >> first) & 1)) first++;
+    if (first % 16 != 0 || strobe != (uint64_t{0xFFFF} << first)) {
+      TB_ERROR("record beat at 0x%" PRIx64 " has strobes 0x%016" PRIx64 ", not one 16-byte slot", addr,
+               strobe);
+      return;
+    }
+    if (info.has_record) {
+      TB_ERROR("record burst at 0x%" PRIx64 " carries more than one record", burst.addr);
+      return;
+    }
+    info.has_record = true;
+    info.slot_addr = addr + first;
+    std::copy(data + first, data + first + 16, info.record_bytes);
+    const Record record = Record::decode(info.record_bytes);
+    const auto found = active_.find(record.index);
+    if (found == active_.end()) {
+      TB_ERROR("record for descriptor index %u, which has no pending job (status %s)", record.index,
+               status_name(record.status));
+      return;
+    }
+    Job &job = *found->second;
+    if (job.record_issued) TB_ERROR("second record for job %u", job.index);
+    if (job.writes_outstanding > 0)
+      TB_ERROR("record of job %u issued with %d of its writes unacknowledged", job.index,
+               job.writes_outstanding);
+    job.record_issued = true;
+    info.job = &job;
+    return;
+  }
+
+  for (const auto &[lo, hi] : strobe_runs(addr, strobe)) {
+    uint64_t start = 0;
+    const Region *region = region_at(lo, &start);
+    if (!region || region->end < hi || !region->job) {
+      TB_ERROR("write of [0x%" PRIx64 ", 0x%" PRIx64 ") (awid %d) outside every job's buffers", lo, hi,
+               burst.id);
+      continue;
+    }
+    Job &job = *region->job;
+    if (!info.job) {
+      info.job = &job;
+      info.kind = region->kind;
+      info.known = true;
+      job.writes_outstanding++;
+      if (job.record_issued)
+        TB_ERROR("job %u writes 0x%" PRIx64 " after its record", job.index, lo);
+      const uint8_t want = region->kind == Kind::Append ? kWidAppend : kWidResult;
+      if (burst.id != want)
+        TB_ERROR("write of job %u to 0x%" PRIx64 " uses awid %d, expected %d", job.index, lo, burst.id,
+                 want);
+    } else if (info.job != &job) {
+      TB_ERROR("one write burst at 0x%" PRIx64 " covers buffers of jobs %u and %u", burst.addr,
+               info.job->index, job.index);
+    }
+    if (region->kind == Kind::Append) info.strobed.emplace_back(lo, hi);
+  }
+}
+
+void Scoreboard::on_write_response(const WriteBurst &burst) {
+  auto found = bursts_.find(burst.serial);
+  if (found == bursts_.end()) return;
+  BurstInfo info = found->second;
+  bursts_.erase(found);
+
+  if (info.known && info.kind == Kind::Completion) {
+    if (!info.has_record) {
+      TB_ERROR("completion ring write at 0x%" PRIx64 " without record bytes", burst.addr);
+      return;
+    }
+    const Record record = Record::decode(info.record_bytes);
+    const uint32_t size = 1u << cpl_log2_;
+    const uint64_t want_addr = cpl_base_ + 16 * (cpl_prod_ & (size - 1));
+    if (info.slot_addr != want_addr)
+      TB_ERROR("record of job %u at 0x%" PRIx64 ", CPL_PROD %u names 0x%" PRIx64, record.index,
+               info.slot_addr, cpl_prod_, want_addr);
+    const bool want_phase = ((cpl_prod_ >> cpl_log2_) & 1) == 0;
+    if (record.phase() != want_phase)
+      TB_ERROR("record of job %u has phase %d at CPL_PROD %u", record.index, record.phase() ? 1 : 0,
+               cpl_prod_);
+    cpl_prod_++;
+    records++;
+    last_record_cycle = cycle_;
+    const bool lost = burst.resp != kRespOkay && burst.resp != kRespExokay;
+    if (lost) {
+      lost_records++;
+      if (on_lost_record) on_lost_record(info.slot_addr);
+    }
+    if (info.job) complete(*info.job, record, lost);
+    return;
+  }
+
+  if (!info.job) return;
+  info.job->writes_outstanding--;
+  if (burst.resp == kRespSlverr || burst.resp == kRespDecerr) info.job->write_errors++;
+  for (const auto &[lo, hi] : info.strobed) {
+    for (auto it = pending_.lower_bound(lo); it != pending_.end() && it->first < hi;) {
+      if (it->second.end <= hi)
+        it = pending_.erase(it);
+      else
+        ++it;
+    }
+  }
+}
+
+void Scoreboard::check_status(Job &job) {
+  const Record &record = job.record;
+  if (!job.expect.status.empty()) {
+    if (std::find(job.expect.status.begin(), job.expect.status.end(), record.status) ==
+        job.expect.status.end())
+      TB_ERROR("job %u ended %s, expected %s", job.index, status_name(record.status),
+               status_list(job.expect.status).c_str());
+  } else if (job.model_ran) {
+    if (record.status != job.model.status)
+      TB_ERROR("job %u ended %s, the model says %s", job.index, status_name(record.status),
+               status_name(job.model.status));
+  } else {
+    TB_ERROR("job %u ended %s: status not checked, the reference model is not built", job.index,
+             status_name(record.status));
+  }
+
+  if (job.expect.committed >= 0) {
+    if (record.committed() != (job.expect.committed != 0))
+      TB_ERROR("job %u append-committed %d, expected %d", job.index, record.committed() ? 1 : 0,
+               job.expect.committed);
+  } else if (job.model_ran && job.expect.status.empty()) {
+    if (record.committed() != job.model.append_committed)
+      TB_ERROR("job %u append-committed %d, the model says %d", job.index, record.committed() ? 1 : 0,
+               job.model.append_committed ? 1 : 0);
+  } else if (job.desc.append() && record.status == kOk && !record.committed()) {
+    TB_ERROR("job %u ended OK with its append not committed", job.index);
+  }
+
+  if (job.expect.saturations >= 0) {
+    if (record.saturations != job.expect.saturations)
+      TB_ERROR("job %u reports %u saturations, expected %" PRId64, job.index, record.saturations,
+               job.expect.saturations);
+  } else if (job.model_ran && job.expect.status.empty()) {
+    if (record.saturations != job.model.saturations)
+      TB_ERROR("job %u reports %u saturations, the model says %u", job.index, record.saturations,
+               job.model.saturations);
+  } else if (!job.desc.append() && record.saturations != 0) {
+    TB_ERROR("job %u without append reports %u saturations", job.index, record.saturations);
+  }
+}
+
+void Scoreboard::compare_writes(Job &job) {
+  const bool ok = job.record.status == kOk;
+  const uint64_t pool_end = job.cfg.pool_base + uint64_t{kPageBytes} * job.cfg.pool_pages;
+  const uint64_t scale_end = job.cfg.scale_base + 4 * uint64_t{job.cfg.pool_pages};
+  int mismatches = 0;
+  std::vector<uint8_t> seen;
+  for (const auto &write : job.model.writes) {
+    const bool append_data = (write.addr >= job.cfg.pool_base && write.addr < pool_end) ||
+                             (write.addr >= job.cfg.scale_base && write.addr < scale_end);
+    if (!ok && !append_data) continue;
+    seen.resize(write.data.size());
+    mem_.read(write.addr, seen.data(), seen.size());
+    for (size_t i = 0; i < seen.size(); i++) {
+      if (seen[i] == write.data[i]) continue;
+      if (++mismatches <= 4)
+        TB_ERROR("job %u: byte 0x%" PRIx64 " is 0x%02x, the model wrote 0x%02x", job.index,
+                 write.addr + i, seen[i], write.data[i]);
+    }
+  }
+  if (mismatches > 4) TB_ERROR("job %u: %d bytes differ from the model", job.index, mismatches);
+}
+
+void Scoreboard::complete(Job &job, const Record &record, bool lost) {
+  job.record = record;
+  job.done = true;
+  job.record_lost = lost;
+  job.record_cycle = cycle_;
+  if (record.tag != job.desc.tag)
+    TB_ERROR("record of job %u carries tag 0x%08x, descriptor tag 0x%08x", job.index, record.tag,
+             job.desc.tag);
+  if (record.zero != 0) TB_ERROR("record of job %u has 0x%08x in its zero word", job.index, record.zero);
+
+  check_status(job);
+
+  const bool ok = record.status == kOk;
+  if (ok && job.expect.compare) {
+    check_attention(mem_, job);
+    if (job.model_ran)
+      compare_writes(job);
+    else
+      unchecked_outputs++;
+  }
+  if (job.desc.append() && record.committed()) {
+    check_append(mem_, job);
+    if (!ok && job.model_ran) compare_writes(job);
+  }
+
+  for (auto it = pending_.begin(); it != pending_.end();)
+    it = it->second.job == &job ? pending_.erase(it) : std::next(it);
+
+  auto owned = active_.find(job.index);
+  order_.push_back(&job);
+  retired_.push_back(std::move(owned->second));
+  active_.erase(owned);
+  if (on_job_done) on_job_done(job);
+}
+
+void Scoreboard::finish() {
+  for (const auto &[index, job] : active_)
+    TB_ERROR("job %u (seq %u, len %u, n %d) has no record", index, job->desc.seq, job->desc.len,
+             job->desc.n());
+  if (unchecked_outputs > 0)
+    TB_ERROR("%" PRIu64 " jobs ended OK without a byte-exact comparison: the reference model is not built",
+             unchecked_outputs);
+
+  std::unordered_map<uint64_t, std::array<int16_t, 32>> exact;
+  std::unordered_map<uint64_t, std::array<int16_t, 32>> barred;
+  for (const auto &job : retired_) {
+    if (!job->done) continue;
+    const uint8_t status = job->record.status;
+    const bool must = status == kOk;
+    const bool never = status == kDependency || status == kDescInvalid || !job->expect.reads_kv;
+    if (!must && !never) continue;
+    for (const auto &segment : job->segments) {
+      auto &counts = must ? exact[segment.page] : barred[segment.page];
+      for (int l = segment.first; l < segment.first + segment.count; l++) counts[l]++;
+    }
+  }
+  int missing = 0;
+  int excess = 0;
+  for (const auto &[page, counts] : lines_) {
+    const auto need = exact.find(page);
+    const auto bar = barred.find(page);
+    for (int l = 0; l < 32; l++) {
+      const int required = need == exact.end() ? 0 : need->second[l];
+      const int allowed = counts.expected[l] - (bar == barred.end() ? 0 : bar->second[l]);
+      if (counts.observed[l] < required && ++missing <= 4)
+        TB_ERROR("KV line 0x%" PRIx64 " read %d times, the jobs that ended OK need %d", page + 64 * l,
+                 counts.observed[l], required);
+      if (counts.observed[l] > allowed && ++excess <= 4)
+        TB_ERROR("KV line 0x%" PRIx64 " read %d times, at most %d allowed (jobs that must not read KV)",
+                 page + 64 * l, counts.observed[l], allowed);
+    }
+  }
+  if (missing > 4) TB_ERROR("%d KV lines read fewer times than their partitions need", missing);
+  if (excess > 4) TB_ERROR("%d KV lines read by jobs that must not read KV", excess);
+}
+
+}  // namespace tb

@@ -1,0 +1,187 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <unordered_map>
+#include <vector>
+
+#include "axi_mem.h"
+#include "job.h"
+#include "memory.h"
+
+namespace tb {
+
+// what a test knows about a job beyond the model
+struct Expect {
+  std::vector<uint8_t> status;   // allowed statuses, empty: the model decides
+  int committed = -1;            // append-committed bit, -1: the model decides
+  int64_t saturations = -1;
+  bool compare = true;           // compare outputs when the job ends OK
+  bool reads_kv = true;          // false: the job must not read KV data
+};
+
+struct Job {
+  uint16_t index = 0;
+  Descriptor desc;
+  Config cfg{};
+  Expect expect;
+  uint8_t desc_bytes[64] = {};
+  bool valid = false;
+  bza_model::JobResult model{};
+  bool model_ran = false;
+  std::vector<uint32_t> entries;   // block-table entries at submission
+
+  struct Segment {
+    uint64_t page;
+    int first;
+    int count;
+  };
+  std::vector<Segment> segments;   // KV lines the job reads from memory
+
+  bool done = false;
+  bool discarded = false;
+  bool record_issued = false;
+  bool record_lost = false;
+  Record record;
+  uint64_t submit_cycle = 0;
+  uint64_t record_cycle = 0;
+  int writes_outstanding = 0;
+  int write_errors = 0;
+};
+
+class Scoreboard : public AxiObserver {
+ public:
+  Scoreboard(Memory &memory, Memory &reference, AxiMemory &axi, const uint64_t &cycle);
+
+  // ring geometry as programmed
+  void set_rings(uint64_t desc_base, int desc_log2, uint64_t cpl_base, int cpl_log2);
+  void ring_reset();
+  // block reset: jobs in flight are dropped without records
+  void reset();
+
+  Job &register_job(uint16_t index, const Descriptor &desc, const Config &cfg, const Expect &expect);
+  void doorbell(uint16_t prod);
+  void completion_consumed(uint16_t cons) { cpl_cons_ = cons; }
+  void set_pool(const Config &cfg) { pool_ = cfg; }
+
+  // end of test: every job has its record, every KV line read as often as needed
+  void finish();
+
+  bool all_done() const { return active_.empty(); }
+  size_t pending() const { return active_.size(); }
+  const Job *find(uint16_t index) const;
+  const std::vector<const Job *> &finished() const { return order_; }
+  bza_model::SequenceState &sequences() { return sequences_; }
+
+  std::function<void(uint64_t slot_addr)> on_lost_record;
+  std::function<void(const Job &)> on_job_done;
+
+  // counters for tests
+  uint64_t first_doorbell_cycle = 0;
+  uint64_t last_record_cycle = 0;
+  uint64_t kv_lines_requested = 0;
+  uint64_t kv_beats = 0;
+  uint64_t records = 0;
+  uint64_t lost_records = 0;
+  uint16_t cpl_prod() const { return cpl_prod_; }
+  uint64_t unchecked_outputs = 0;   // OK jobs not compared byte-exactly
+
+  struct ReadLog {
+    uint64_t cycle;
+    int port;
+    uint8_t id;
+    uint64_t addr;
+    uint64_t end;
+  };
+  std::vector<ReadLog> reads;           // every accepted read burst
+  struct ErrorBeat {
+    uint64_t cycle;
+    uint64_t burst_addr;
+    uint64_t burst_end;
+    uint64_t beat_addr;
+  };
+  std::vector<ErrorBeat> read_errors;   // beats answered with an error
+  bool keep_read_log = true;
+  struct WriteLog {
+    uint64_t cycle;
+    uint64_t addr;
+    uint64_t strobe;
+  };
+  std::vector<WriteLog> writes;         // write beats, when keep_write_log is set
+  bool keep_write_log = false;
+
+  void on_read_address(const ReadBurst &burst) override;
+  void on_read_beat(const ReadBurst &burst, int beat, uint8_t resp) override;
+  void on_write_address(WriteBurst &burst) override;
+  void on_write_beat(WriteBurst &burst, int beat, uint64_t addr, const uint8_t *data,
+                     uint64_t strobe) override;
+  void on_write_response(const WriteBurst &burst) override;
+
+ private:
+  enum class Kind { Output, Scratch, Append, Completion };
+
+  struct Region {
+    uint64_t end;
+    Job *job;
+    Kind kind;
+  };
+
+  struct BurstInfo {
+    Kind kind = Kind::Output;
+    Job *job = nullptr;
+    bool known = false;
+    std::vector<Job *> busy_jobs;                         // records: jobs with writes in flight
+    std::vector<std::pair<uint64_t, uint64_t>> strobed;   // byte ranges written
+    bool has_record = false;
+    uint8_t record_bytes[16] = {};
+    uint64_t slot_addr = 0;
+  };
+
+  struct PageLines {
+    std::array<int16_t, 32> expected{};
+    std::array<int16_t, 32> observed{};
+  };
+
+  struct PendingWrite {
+    uint64_t end;
+    Job *job;
+  };
+
+  void add_region(uint64_t lo, uint64_t hi, Job *job, Kind kind);
+  const Region *region_at(uint64_t addr, uint64_t *start) const;
+  void complete(Job &job, const Record &record, bool lost);
+  void check_status(Job &job);
+  void compare_writes(Job &job);
+  void run_model(Job &job);
+
+  Memory &mem_;
+  Memory &ref_;
+  AxiMemory &axi_;
+  const uint64_t &cycle_;
+  Config pool_{};
+
+  uint64_t desc_base_ = 0;
+  uint32_t desc_entries_ = 2;
+  uint64_t cpl_base_ = 0;
+  int cpl_log2_ = 1;
+  uint16_t desc_announced_ = 0;
+  uint16_t desc_fetched_ = 0;
+  uint16_t cpl_prod_ = 0;
+  uint16_t cpl_cons_ = 0;
+  uint16_t record_writes_ = 0;
+
+  std::map<uint16_t, std::unique_ptr<Job>> active_;
+  std::vector<std::unique_ptr<Job>> retired_;
+  std::vector<const Job *> order_;
+  std::map<uint64_t, Region> regions_;
+  std::unordered_map<uint64_t, BurstInfo> bursts_;
+  std::unordered_map<uint64_t, PageLines> lines_;
+  std::map<uint64_t, PendingWrite> pending_;
+  bza_model::SequenceState sequences_{};
+};
+
+}  // namespace tb

@@ -1,0 +1,64 @@
+TB_BUILD ?= build/tb
+TB_JOBS ?= $(shell nproc)
+TB_CASES ?= dv/tests/cases
+VERILATOR ?= verilator
+
+TB_RTL_F := rtl/bza.f
+TB_SVA := dv/sva/bza_axil_chk.sv dv/sva/bza_axi_rd_chk.sv dv/sva/bza_axi_wr_chk.sv dv/sva/bza_top_bind.sv
+TB_SRCS := $(wildcard dv/tb/*.cpp)
+TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_SVA) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+
+# the reference model is linked once dv/model provides it; sources with a main are its own tools
+ifneq ($(wildcard dv/model/bza_model.h),)
+TB_MODEL_SRCS := $(shell grep -L 'int main' $(wildcard dv/model/*.cpp) /dev/null 2>/dev/null | grep -v /dev/null)
+TB_MODEL_FLAGS := -CFLAGS -DBZA_HAVE_MODEL -CFLAGS -I$(abspath dv/model)
+TB_DEPS += $(wildcard dv/model/*.h) $(TB_MODEL_SRCS)
+endif
+
+# rtl/bza.f is kept by the integrator; until it exists the package, interfaces and top are listed here
+ifneq ($(wildcard $(TB_RTL_F)),)
+TB_RTL_ARGS := -f $(TB_RTL_F)
+else
+TB_RTL_ARGS := rtl/bza_pkg.sv $(sort $(wildcard rtl/if/*.sv)) rtl/bza_top.sv
+endif
+
+TB_VFLAGS := --cc --exe --build --timing --assert -Wall -Wno-fatal \
+  --x-assign unique --x-initial unique --trace-fst -O2 -j $(TB_JOBS) --top-module bza_top \
+  -CFLAGS -O2 -CFLAGS -I$(abspath dv/tb)
+
+TB_BIN32 := $(TB_BUILD)/rows32/Vbza_top
+TB_BIN8 := $(TB_BUILD)/rows8/Vbza_top
+TB_RUN_FLAGS := +known=$(TB_CASES)/known_issues.list +rows8=$(TB_BIN8) +jobs=$(TB_JOBS) +logs=$(TB_BUILD)/logs
+
+.PHONY: tb-build tb-test tb-perf tb-run tb-clean
+
+$(TB_BUILD)/rows%/Vbza_top: $(TB_DEPS)
+	@mkdir -p $(@D)
+	@echo "verilator bza_top ROWS=$* -> $@"
+	@$(VERILATOR) $(TB_VFLAGS) -GROWS=$* -CFLAGS -DBZA_ROWS=$* -Mdir $(@D) -o Vbza_top \
+	  $(TB_RTL_ARGS) $(TB_SVA) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) $(TB_MODEL_FLAGS) \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+tb-build: $(TB_BIN32) $(TB_BIN8)
+
+tb-test: tb-build
+	$(TB_BIN32) +list=$(TB_CASES)/ci.list $(TB_RUN_FLAGS)
+
+tb-perf: tb-build
+	$(TB_BIN32) +list=$(TB_CASES)/perf.list $(TB_RUN_FLAGS) +timeout=14400
+
+tb-run: $(TB_BUILD)/rows$(or $(ROWS),32)/Vbza_top
+	$< +test=$(TEST) +verilator+rand+reset+2 $(if $(SEED),+seed=$(SEED)) $(if $(TRACE),+trace)
+
+tb-clean:
+	rm -rf $(TB_BUILD)
+
+# short names when this file is the makefile
+ifeq ($(firstword $(MAKEFILE_LIST)),dv/tb/tb.mk)
+.PHONY: build test perf run clean
+build: tb-build
+test: tb-test
+perf: tb-perf
+run: tb-run
+clean: tb-clean
+endif

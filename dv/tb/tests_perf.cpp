@@ -1,0 +1,129 @@
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+struct Rate {
+  uint64_t cycles = 0;
+  uint64_t tokens = 0;
+  double value() const { return cycles ? static_cast<double>(tokens) / cycles : 0.0; }
+};
+
+Rate measure(Bench &bench) {
+  Rate rate;
+  rate.cycles = bench.sb.last_record_cycle - bench.sb.first_doorbell_cycle;
+  rate.tokens = bench.sb.kv_lines_requested / 4;
+  return rate;
+}
+
+void report_ports(Bench &bench) {
+  printf("  port  bursts   KV beats  meta beats  mean outstanding  max outstanding\n");
+  for (int p = 0; p < kReadPorts; p++) {
+    const PortStats &stats = bench.axi.stats(p);
+    printf("  rd%d  %7llu  %9llu  %10llu  %16.2f  %15d\n", p, static_cast<unsigned long long>(stats.bursts),
+           static_cast<unsigned long long>(stats.kv_beats), static_cast<unsigned long long>(stats.meta_beats),
+           stats.cycles ? static_cast<double>(stats.outstanding_sum) / stats.cycles : 0.0, stats.outstanding_max);
+  }
+  printf("  wr   %llu beats\n", static_cast<unsigned long long>(bench.axi.write_beats()));
+}
+
+void report_rate(Bench &bench, const char *workload, int n, double target) {
+  const Rate rate = measure(bench);
+  const uint32_t counted = bench.read(reg::counter(reg::kKvTokens));
+  printf("%s, n = %d, ROWS=%d build: %.3f tokens per cycle, target %.2f (%llu tokens in %llu cycles, "
+         "KV token counter %u)\n",
+         workload, n, Bench::rows(), rate.value(), target, static_cast<unsigned long long>(rate.tokens),
+         static_cast<unsigned long long>(rate.cycles), counted);
+  report_ports(bench);
+  TB_CHECK(counted == rate.tokens, "KV token counter %u, %llu tokens read", counted,
+           static_cast<unsigned long long>(rate.tokens));
+  TB_CHECK(rate.value() >= target, "%s at %.3f tokens per cycle, target %.2f", workload, rate.value(), target);
+}
+
+void decode_batch(uint64_t seed, int n) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sb.keep_read_log = false;
+  env.start();
+  Rng rng(seed ^ 0xDEC);
+  for (int s = 0; s < 64; s++) {
+    const auto len = static_cast<uint32_t>(rng.range(1024, 32768));
+    env.work.sequence(static_cast<uint8_t>(s), len - n, len);
+    Expect expect = expect_ok();
+    expect.committed = 1;
+    bench.sw.submit(env.work.job(static_cast<uint8_t>(s), 0, len, n, true), expect);
+  }
+  bench.axi.clear_stats();
+  bench.sw.doorbell();
+  bench.sw.wait_done(40'000'000);
+  report_rate(bench, "decode batch of 64 sequences", n, 0.90);
+  env.finish();
+}
+
+void short_jobs(uint64_t seed, int n) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sb.keep_read_log = false;
+  env.start();
+  for (int s = 0; s < 256; s++) {
+    env.work.sequence(static_cast<uint8_t>(s), 128 - n, 128);
+    Expect expect = expect_ok();
+    expect.committed = 1;
+    bench.sw.submit(env.work.job(static_cast<uint8_t>(s), 0, 128, n, true), expect);
+  }
+  bench.axi.clear_stats();
+  bench.sw.doorbell();
+  bench.sw.wait_done(4'000'000);
+  report_rate(bench, "256 back-to-back 128-token jobs", n, 0.75);
+  env.finish();
+}
+
+// the same job with the row maximum fixed at position 0 or moving up mid-page
+uint64_t maximum_run(uint64_t seed, bool moving) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  const uint32_t len = 2048;
+  Sequence &sequence = env.work.sequence(1, len);
+  for (uint32_t entry : sequence.entries) env.work.set_scale(entry, 0x3C800000);
+  Descriptor desc = env.work.job(1, 0, len, 1, false);
+  bool negative[128];
+  for (int d = 0; d < 128; d++) {
+    negative[d] = bench.rng.chance(0.5);
+    for (int r = 0; r < 8; r++)
+      bench.poke16(desc.query_ptr + kQueryRowBytes * r + 2 * d, negative[d] ? 0xBF80 : 0x3F80);
+  }
+  auto strong_token = [&](uint32_t pos, double magnitude) {
+    uint8_t codes[kTokenBytes];
+    for (int d = 0; d < 128; d++) codes[d] = e4m3_from_double(negative[d] ? -magnitude : magnitude);
+    env.work.set_token(sequence, 0, pos, false, codes);
+  };
+  strong_token(0, moving ? 40.0 : 448.0);
+  int step = 0;
+  for (uint32_t pos = 64 + 8; pos < len; pos += 64, step++)
+    strong_token(pos, moving ? 48.0 + 8.0 * step : 32.0);
+  bench.sw.run(desc, expect_ok());
+  bench.sw.wait_done(kJobTimeout);
+  const uint64_t cycles = bench.sb.last_record_cycle - bench.sb.first_doorbell_cycle;
+  env.finish();
+  return cycles;
+}
+
+}  // namespace
+
+TB_TEST(perf_decode_batch_n1, 0x5EED0601, 8) { decode_batch(seed, 1); }
+TB_TEST(perf_decode_batch_n4, 0x5EED0602, 32) { decode_batch(seed, 4); }
+TB_TEST(perf_short_jobs_n1, 0x5EED0603, 8) { short_jobs(seed, 1); }
+TB_TEST(perf_short_jobs_n4, 0x5EED0604, 32) { short_jobs(seed, 4); }
+
+TB_TEST(perf_moving_max, 0x5EED0605, 8) {
+  const uint64_t flat = maximum_run(seed, false);
+  const uint64_t moving = maximum_run(seed, true);
+  printf("moving maximum, ROWS=%d build: %llu cycles with the maximum fixed, %llu with it moving mid-page\n",
+         Bench::rows(), static_cast<unsigned long long>(flat), static_cast<unsigned long long>(moving));
+  TB_CHECK(flat == moving, "a maximum moving mid-page changes the job from %llu to %llu cycles",
+           static_cast<unsigned long long>(flat), static_cast<unsigned long long>(moving));
+}
+
+}  // namespace tb
