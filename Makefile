@@ -66,3 +66,21 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# early timing of one unit at the ASAP7 slow corner, before placement
+TIMING_lane_TOP := bza_acc_lane
+TIMING_lane_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/bza_prefix_add.sv rtl/compute/bza_acc_lane.sv
+FLOW_HOME ?= /opt/orfs/flow
+
+timing-%:
+	@command -v openroad >/dev/null || { echo "timing: openroad is not installed"; exit 1; }
+	@test -d $(FLOW_HOME) || { echo "timing: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
+	@mkdir -p $(BUILD)/timing/$*
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/unit_config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/timing/$* PROJECT_ROOT=$(CURDIR) \
+	  UNIT_TOP=$(TIMING_$*_TOP) UNIT_FILES="$(addprefix $(CURDIR)/,$(TIMING_$*_FILES))" synth \
+	  > $(BUILD)/timing/$*/synth.log 2>&1 || { tail -20 $(BUILD)/timing/$*/synth.log; exit 1; }
+	LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  ODB=$(BUILD)/timing/$*/results/asap7/$(TIMING_$*_TOP)/base/1_synth.odb \
+	  SDC=syn/unit.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1
+	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log

@@ -575,8 +575,11 @@ Completion record
      - ABORTED
      - aborted by software
 
-A job records the first error that it meets. The output and log-sum-exp of a job
-whose status is not OK are undefined, and may be partly written.
+A job records the first error that it meets. DESC_INVALID and DEPENDENCY are found
+before any other access of the job. When a job meets several other errors, which
+of them is reported depends on timing and is not defined. The output and
+log-sum-exp of a job whose status is not OK are undefined, and may be partly
+written.
 
 KV pool, block table and scale table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -685,12 +688,16 @@ An abort, a read error of the job or a fault of its walker fails the job's appen
 only if the append has not yet reserved its tracker entries. After reservation the
 append goes on and its writes complete.
 
-The append-committed bit of the completion record is 1 exactly when every append
-write of the job returned OKAY, the append itself did not fail, and no older
+The append-committed bit of the completion record is 1 exactly when the job has
+``append`` set, every append write of the job returned OKAY, the append itself did not fail, and no older
 append of the sequence failed before the job's record was committed. Records of
 the jobs of one sequence are written in descriptor order, so the committed appends
 of a sequence always form a prefix and software resumes at the first append that
-is not committed. Two appends of one sequence that write the same line (a
+is not committed. The saturation count of the record counts the saturated elements of the append
+writes that were issued (0 when the append failed before any write). An invalid
+descriptor never sets an append-failed flag. Source values are not flushed, so
+subnormal BF16 source values are quantized as they are, and R keeps IEEE
+subnormals. Two appends of one sequence that write the same line (a
 rewritten draft token) are written in descriptor order: the younger write is
 issued only after the older write's response.
 
@@ -732,8 +739,8 @@ b <= 32, and otherwise y / 2^(b - 32) rounded to the nearest integer with ties t
 even. A result of 2^32 becomes 2^31 with the shift count raised by one. Every
 such value therefore has 2^31 <= sig < 2^32 and an exponent that keeps the value.
 
-* Dot product: ``sig_S = RNE_32(|S|)`` with exponent e_S, so the rounded dot product
-  is +- sig_S * 2^e_S.
+* Dot product: ``sig_S = RNE_32(|S|)`` with exponent e_S, where e_S includes the
+  X - 168 of the dot product, so the rounded dot product is +- sig_S * 2^e_S.
 * Pre-scale factor of the job: ``sig_q = RNE_32(m_scale * 0xB8AA3B29)`` where
   m_scale is the 24-bit significand (with the hidden bit) of ``SOFTMAX_SCALE``, and
   0xB8AA3B29 * 2^-31 is log2(e). Its exponent e_q gives sig_q * 2^e_q, the scale
@@ -773,7 +780,9 @@ k = delta >> 32 (-64 to 0), f = delta - k * 2^32 (0 to 2^32 - 1), and::
     p  = sig_p * 2^(k - 31)
 
 where T[i] = round(2^(i/64) * 2^31) for i = 0 to 63, rounded half up from the exact
-value.
+value. The constant tables T, R and L are computed from the exact values with at
+least 64 significant bits before rounding. Two entries of L (i = 4 and 215) lie
+within 2^-10 of a rounding tie, so double precision is not enough for L.
 
 The row's sum term has magnitude ``sig_p * 2^4`` and exponent ``k - 35 + O``. For
 the PV array, p is multiplied by the page's V scale with truncation. With m_V the
@@ -817,7 +826,9 @@ whether they are written to scratch or used directly.
 Combining partitions
 ~~~~~~~~~~~~~~~~~~~~
 
-For a job with more than one partition, each row is combined in IEEE FP64 with
+For a job with more than one partition, the partials are read back from scratch
+after every partial write has been acknowledged (a read error there is a READ_ERROR
+of the job), and each row is combined in IEEE FP64 with
 round to nearest even. With M* the largest M of the row's partials, a partial with
 M = minus infinity or M - M* < -700 is skipped, and the others are taken in
 partition order::
@@ -832,8 +843,8 @@ Output and log-sum-exp
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Output element d of row r is the exact quotient acc*[d] / sum*, rounded once to
-BF16 with round to nearest even, subnormals included, overflowing to infinity. An
-acc* of zero gives +0.
+BF16 with round to nearest even, subnormals included, overflowing to infinity. A
+nonzero quotient that rounds to zero keeps its sign, and an acc* of zero gives +0.
 
 The log-sum-exp is computed from sum* = x * 2^e with 1 <= x < 2, f the 52-bit
 fraction of x and X = 2^52 + f::
