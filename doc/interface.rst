@@ -782,7 +782,8 @@ k = delta >> 32 (-64 to 0), f = delta - k * 2^32 (0 to 2^32 - 1), and::
 where T[i] = round(2^(i/64) * 2^31) for i = 0 to 63, rounded half up from the exact
 value. The constant tables T, R and L are computed from the exact values with at
 least 64 significant bits before rounding. Two entries of L (i = 4 and 215) lie
-within 2^-10 of a rounding tie, so double precision is not enough for L.
+within 0.002 units in the last place of a rounding tie, so double precision is not
+enough for L.
 
 The row's sum term has magnitude ``sig_p * 2^4`` and exponent ``k - 35 + O``. For
 the PV array, p is multiplied by the page's V scale with truncation. With m_V the
