@@ -1,0 +1,395 @@
+Compute pipeline
+================
+
+The compute path takes one K token per cycle from the fetch unit and produces, per
+partition, a drain set of 32 x 128 accumulators and 32 row end states for the
+write-back unit. It consists of the score array (``bza_score``), the online softmax
+(``bza_softmax``) and the PV accumulator array (``bza_pv``), joined by
+``bza_score_if`` and ``bza_prob_if`` inside the wrapper ``bza_compute``. All three are
+fixed-latency pipelines without stalls. The arithmetic is the bit-exact numerics of
+:doc:`interface` (section "Numerics"), and the stream contracts are those of
+:doc:`microarchitecture` (section "Compute stream contracts").
+
+The row count is the parameter ``ROWS`` (default 32). Every row-wide structure is
+written as arrays with loops rather than as instance arrays, so the simulation model
+stays the same size for any ``ROWS``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Port
+     - Modport
+     - Use
+   * - ``clk``, ``rst_n``
+     -
+     - clock and synchronous active-low reset
+   * - ``kv``
+     - ``bza_kv_if.compute``
+     - K tokens in, ``v_req`` out, ``v_data`` in
+   * - ``query``
+     - ``bza_query_if.array``
+     - shadow Q writes, commit with the pre-scale factor, ``shadow_free``
+   * - ``drain``
+     - ``bza_drain_if.array``
+     - drain set, read a quarter row at a time, ``free``
+
+Latency
+-------
+
+Cycle numbers are counted from the cycle in which a token is valid on ``kv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15
+
+   * - Event
+     - Cycle
+   * - token in the Q stage (Q set and pre-scale factor read, masks formed)
+     - 1
+   * - score beat on ``bza_score_if``
+     - 12
+   * - ``v_req`` for a token that is not a kill token
+     - 21
+   * - prob beat on ``bza_prob_if``, V data on ``kv.v_data``
+     - 23
+   * - accumulate
+     - 25
+   * - ``drain.valid`` after a token with ``last`` set
+     - 27
+
+V is therefore held in the reorder buffers for 21 cycles after its K is sent.
+
+Score array
+-----------
+
+Q sets
+~~~~~~
+
+The array holds an active and a shadow Q set of 32 x 128 BF16 values and a pre-scale
+factor for each. The loader writes the shadow set one 512-bit beat at a time
+(``wr_row``, ``wr_quarter``, element j in bits 16j + 15 to 16j) and pulses ``commit``
+with the factor. ``shadow_free`` is low from the cycle after a commit until the
+swap. The loader must write and commit only while ``shadow_free`` is high.
+
+A swap is due when a token with ``last`` set leaves the Q stage, and also after
+reset. It takes place in the first cycle in which it is due and the shadow set is
+committed. A swap in the cycle of a commit takes that cycle's write beat and factor
+as well, so the fetch unit may send a partition's first token in the cycle after it
+sees the commit. The shadow set keeps its content after a swap, so a commit without
+writes makes the previous set active again.
+
+Dot product rows
+~~~~~~~~~~~~~~~~
+
+Each row is an 11-stage pipeline (``bza_dot_rows``). Stage numbers below count from
+the Q stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - K decode, products P_d = mq x mk (8 x 4 bits), exponent keys x_d = eq + e'_k
+       (0 for a dropped product), maxima of eight groups of 16 keys
+   * - 2
+     - row maximum X, alignment distances X - x_d clamped to 36, count of negative
+       terms
+   * - 3
+     - alignment shift of P_d x 2^24, inversion of negative terms, 3:2 carry-save tree
+       of 129 operands (the 128 terms and the count, which supplies the +1 of each
+       two's complement)
+   * - 4
+     - one 44-bit carry-propagate prefix add, giving S
+   * - 5
+     - magnitude and sign of S
+   * - 6
+     - normalization by halving steps (32, 16, ... 1) with the leading-zero count
+   * - 7
+     - round to nearest even to 32 bits, giving sig_S and e_S = X - 157 - lz
+   * - 8
+     - four 16 x 16 partial products of sig_S and the page factor, right-shift count
+       -(e_S + e_c + 32) and the early saturation test (count below 16)
+   * - 9
+     - 64-bit product
+   * - 10
+     - right shift with round and sticky bits
+   * - 11
+     - round, negate and saturate in one 48-bit add, giving s_fx
+       (0 when S is 0)
+
+The page factor sig_c is formed once per token from the active factor and the
+token's K scale in three stages (capture, partial products, rounding) and waits in
+registers until the rows reach stage 8.
+
+Masks
+~~~~~
+
+Masks are formed in the Q stage and travel with the token. Row r = 8i + g is masked
+when the token is a kill token, when i is not below ``qtok``, or when ``pos`` is above
+``mask_base`` + i. A masked row's score is not defined.
+
+Online softmax
+--------------
+
+Recurrence
+~~~~~~~~~~
+
+Per row, the softmax keeps an empty flag, the reference maximum M and the first
+maximum of the partition M0. For an unmasked token the ceiling of the score (the
+whole part plus one when the fraction is not zero) either starts the row or raises M
+with a 17-bit compare and select, which is the only loop of the recurrence. The
+exponent offset is not kept as state, because O = M - M0, and k + O = s_hi - M0
+(s_hi being the whole part of the score), so every later quantity follows without
+feedback. The probability is zero when k = s_hi - M is below -64.
+
+Stages
+~~~~~~
+
+Stage numbers count from the score beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - ceiling, reference maximum, first maximum
+   * - 2
+     - zero-probability test, k + O; exp2 starts on the 32-bit fraction, which does
+       not depend on M
+   * - 2 to 9
+     - exp2: h2, h1, E - 2^32 and T[i] x E, each a multiply-add over two stages
+       (16 x 16 partial products, then one multi-operand add)
+   * - 10
+     - running-sum add (the accumulation below), V-scale partial products
+   * - 11
+     - p x m_V, selection of sig_pv and its exponent; prob beat out
+
+``v_req`` is asserted from the stage-9 register for every token that is not a kill
+token, ``V_PULL_LATENCY`` cycles ahead of the prob beat.
+
+The table T[i] is generated by ``rtl/compute/gen_exp2_table.py`` into
+``bza_exp2_table.sv``.
+
+Prob beat
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Content
+   * - ``term_valid[r]``
+     - row unmasked and p not zero
+   * - ``term_sig[r]``
+     - sig_pv, the truncated significand of p times the V scale
+   * - ``term_exp[r]``
+     - e_pv + O - 18, so that the accumulator exponent of lane d is
+       ``term_exp[r]`` + e'_v of the V element
+   * - ``end_state[r]``
+     - on the beat of a token with ``last`` set: empty flag, M, O and the running
+       sum after that token
+
+Compute slots
+~~~~~~~~~~~~~
+
+Every piece of row state is read and written in exactly one stage, and a token with
+``first`` set restarts its row in that stage. The next partition's first token can
+therefore enter the recurrence in the cycle after the previous partition's last
+token, which is the overlap that the two compute slots provide, and one state set
+per row is enough. The end state is captured in a snapshot when the last token
+leaves stage 1 and is sent with its prob beat. Only one partition end can be in the
+pipeline, because a token with ``last`` set waits for a drain credit and the drain
+set is freed only after the previous end has been drained. A bound assertion checks
+this.
+
+PV accumulator array
+--------------------
+
+The array has one lane per row and dimension. The prob beat and the V data are
+registered on entry, the V elements are decoded once for all rows, and each lane
+forms its term sig_pv x m_v with the sign of v, scaled by 2^8 in two's complement.
+The +1 of a negated term is folded into the product (T - 1 is formed and the result
+inverted), so no carry chain follows the multiply. A V element that decodes as zero
+and a row without a term add nothing.
+
+Accumulate loop
+~~~~~~~~~~~~~~~
+
+Every accumulator and running sum is a ``bza_acc_lane``. The exponent difference
+d = e_t - e of the next term is formed one cycle ahead against each of the three
+exponents the accumulator can have next (e, e + 1, the current term's), clamped to
+-64 to 63, and the one selected by the current add is registered. The loop itself
+is:
+
+* the grow test g on the top three bits of A and the term-wins test d > g;
+* the operand with the smaller exponent selected and shifted right by d, 1 - d or
+  -d, and the other one by g or not at all;
+* one 56-bit carry-propagate prefix add;
+* the new A and exponent selected.
+
+A term with ``first`` set starts the lane afresh, so no clear is needed between
+partitions.
+
+Drain set
+~~~~~~~~~
+
+At a token with ``last`` set, the end states and the token's sideband are loaded in
+the cycle of the prob beat and the accumulators three cycles later, when the last
+add is complete. ``drain.valid`` rises in the next cycle and falls in the cycle after
+``free``. For a kill token the accumulators are not copied and ``drain.kill`` is set.
+A read presents ``rd_row`` and ``rd_quarter``; ``rd_acc[i]`` (lane 32 ``rd_quarter``
++ i) and ``rd_state`` follow one cycle later. The value and exponent of an
+accumulator whose empty flag is set are not defined.
+
+Prefix adders
+-------------
+
+The 44-bit dot-product add and the 56-bit accumulate add use a Han-Carlson network
+(``bza_prefix_add``). The choice follows the comparison of Sklansky, Kogge-Stone,
+Brent-Kung, Ladner-Fischer and Han-Carlson networks in the chapter "Parallel Prefix
+Adder", section 4.3 "Standard Prefix Adders" and its Table 4.1 "Structural
+Comparison of n-bit Parallel Prefix Adders". The accumulate add sits in a
+single-cycle loop and is built 4,128 times, so it needs a short path without the
+wiring of a full Kogge-Stone network:
+
+* Han-Carlson needs log2 n + 1 levels (seven at 44 and 56 bits) with a fan-out of
+  two and about half the cells and wiring of Kogge-Stone.
+* Kogge-Stone saves one level but has about n log2 n cells and the longest wires.
+* Sklansky has the minimum depth, but its fan-out grows to n/2 along the critical
+  path.
+* Ladner-Fischer has the depth of Han-Carlson with a larger fan-out.
+* Brent-Kung has the fewest cells but 2 log2 n - 2 levels (ten at 56 bits), which
+  the accumulate loop cannot afford.
+
+The dot-product add has a stage of its own and could use any of them. It uses the
+same module so that only one network is verified and timed.
+
+Timing
+------
+
+Every stage is sized for 3.0 ns at the slow corner with about 1.1 ns per 32-bit add
+and 1.5 ns per 16 x 16 multiply. Multiplies wider than 16 x 16 are split into
+registered 16 x 16 partial products and one multi-operand add. The two loops are
+the reference-maximum compare and select (17 bits, with a 16-bit increment in front
+of it) and the accumulate loop above. The select and shift-control nets of the
+accumulate loop fan out across all 56 bits, so the loop is only meaningful after
+buffering.
+
+One accumulator lane (``bza_acc_lane`` with one lane) was taken through synthesis
+and placement with timing repair in the OpenROAD flow on ASAP7 (RVT cells, slow
+corner, ideal clock, no routing). Its critical path is the loop, from the grow test
+through the shift controls to A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Result
+     - Value
+   * - cells
+     - 2,648
+   * - area
+     - 300 um\ :sup:`2`
+   * - minimum period
+     - 1.61 ns
+   * - worst slack at 3.0 ns
+     - +1.39 ns
+
+The other stages, the softmax recurrence and the full array have not been timed.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Property
+   * - ``bza_score_chk``
+     - writes and commits only while the shadow set is free; a first token finds its
+       own Q set active; masked rows follow the mask rule exactly
+   * - ``bza_softmax_chk``
+     - exactly one ``v_req`` per token that is not a kill token,
+       ``V_PULL_LATENCY`` cycles before its prob beat; a masked row carries no term;
+       at most one partition end in the pipeline
+   * - ``bza_pv_chk``
+     - the drain set is not loaded while valid; ``free`` only while valid;
+       ``drain.valid`` four cycles after the last prob beat
+
+The checkers are listed in ``rtl/compute/compute_chk.f`` and bound with ``bind``.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/compute``) drives K tokens under the query and drain
+credits, returns V data exactly ``V_PULL_LATENCY`` cycles after each ``v_req``, loads Q
+sets with random gaps and reads every drain set back. Its expected values come from
+a model of the numerics written from :doc:`interface` in the testbench. It compares
+every score beat inside the array and every drain set (all accumulators, end states,
+sideband and kill flag) bit for bit. The stimulus is drawn from a generator seeded
+by name (``+seed_name=``, default ``compute-unit-first``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Stimulus
+   * - random dots
+     - six partitions, 1 to 4 query tokens, 1 to 24 tokens, random K, V and scales
+   * - cancellation
+     - Q halves of opposite sign against equal K halves: exact zero scores and near
+       cancellation
+   * - masks
+     - 1 to 4 query tokens around the causal limit
+   * - empty row
+     - partitions whose rows are partly or wholly masked
+   * - late large score
+     - 47 moderate scores, then one that raises the maximum by tens
+   * - moving maximum
+     - 32 tokens whose score rises token by token
+   * - kill
+     - a kill token after six tokens, a partition of one kill token, then a clean
+       partition
+   * - back to back
+     - a 40-token partition followed at once by short partitions that reuse its Q set
+   * - subnormal and NaN
+     - subnormal, zero and NaN E4M3 codes in K and V, flushed BF16 subnormals in Q
+   * - zero Q
+     - a row group of signed zeros
+   * - extremes
+     - page scales from 2^-120 to 2^90: saturated and vanishing scores
+   * - long grow
+     - about 700 equal terms take a running sum past 2^53, then the next term is two
+       or three exponents higher
+   * - rounding ties
+     - exact halfway cases of the dot-product and score roundings
+   * - reset
+     - reset with tokens in flight, then three more partitions
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Build
+     - Checks
+     - Result
+   * - ``make unit-compute`` (32 rows)
+     - 1,043
+     - pass
+   * - 8 rows (``-GROWS=8``)
+     - 1,038
+     - pass
+
+The seed names ``compute-unit-second`` and ``compute-unit-third`` also pass at both
+sizes. The 32-row build and run take one to two minutes.

@@ -1,0 +1,199 @@
+module bza_fetch
+  import bza_pkg::*;
+  import bza_fetch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    bza_block_if.sink blocks,
+    bza_rd_if.hub meta[NUM_META_REQ],
+    bza_axi_rd_if.manager port[NUM_PORTS],
+    bza_kv_if.source kv,
+    input logic query_commit,
+    input logic drain_free,
+    bza_retire_if.source retire,
+    bza_err_if.source err,
+    input logic [NUM_JOBS-1:0] job_kill,
+    output logic [NUM_PORTS-1:0] kv_beat
+);
+
+  // port side
+  logic [NUM_PORTS-1:0] kv_ar_valid;
+  logic [NUM_PORTS-1:0] kv_ar_ready;
+  ar_req_t kv_ar[NUM_PORTS];
+  logic [NUM_PORTS-1:0] meta_ar_valid;
+  logic [NUM_PORTS-1:0] meta_ar_ready;
+  ar_req_t meta_ar[NUM_PORTS];
+  logic [NUM_PORTS-1:0] meta_beat_valid;
+  r_beat_t beat[NUM_PORTS];
+
+  // reorder buffers
+  logic [NUM_PORTS-1:0] can_alloc;
+  logic [KV_SLOT_W-1:0] alloc_slot[NUM_PORTS];
+  logic [NUM_PORTS-1:0] alloc;
+  logic [NUM_PORTS-1:0] drop_valid;
+  logic [KV_SLOT_W-1:0] drop_slot[NUM_PORTS];
+  logic [NUM_PORTS-1:0] done_valid;
+  logic [KV_SLOT_W-1:0] done_slot[NUM_PORTS];
+  logic [NUM_PORTS-1:0] err_valid;
+  logic [KV_SLOT_W-1:0] err_slot[NUM_PORTS];
+  logic [BEAT_COUNT_W-1:0] beats[NUM_PORTS][REORDER_SLOTS];
+  logic [NUM_PORTS-1:0] release_valid;
+  logic [KV_SLOT_W-1:0] release_slot;
+  logic [REORDER_SLOTS-1:0] busy[NUM_PORTS];
+  logic [NUM_PORTS-1:0] rd_en;
+  logic [BANK_ADDR_W-1:0] rd_row[NUM_PORTS];
+  logic [TOKEN_BITS-1:0] rd_data[NUM_PORTS];
+
+  // issue to merge
+  logic blk_valid;
+  kv_block_t blk;
+  logic blk_pop;
+  logic [FETCH_SLOTS-1:0] poisoned;
+  logic part_end;
+  logic [FSLOT_W-1:0] part_end_fslot;
+
+  // metadata requesters
+  logic [NUM_META_REQ-1:0] req_valid;
+  logic [NUM_META_REQ-1:0] req_ready;
+  logic [ADDR_W-1:0] req_addr[NUM_META_REQ];
+  logic [BEAT_IDX_W-1:0] req_beats_m1[NUM_META_REQ];
+  logic [NUM_META_REQ-1:0] req_narrow;
+  logic [NUM_META_REQ-1:0] req_check;
+  // the job of a read is for the write tracker, which is not connected yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [JOB_W-1:0] req_job[NUM_META_REQ];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_META_REQ-1:0] rsp_valid;
+  logic [NUM_META_REQ-1:0] rsp_ready;
+  logic [AXI_DATA_W-1:0] rsp_data[NUM_META_REQ];
+  logic [NUM_META_REQ-1:0] rsp_last;
+  logic [NUM_META_REQ-1:0] rsp_err;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    bza_rdport u_rdport (
+        .clk(clk),
+        .rst_n(rst_n),
+        .axi(port[p]),
+        .kv_valid(kv_ar_valid[p]),
+        .kv_ready(kv_ar_ready[p]),
+        .kv_ar(kv_ar[p]),
+        .meta_valid(meta_ar_valid[p]),
+        .meta_ready(meta_ar_ready[p]),
+        .meta_ar(meta_ar[p]),
+        .kv_beat_valid(kv_beat[p]),
+        .meta_beat_valid(meta_beat_valid[p]),
+        .beat(beat[p])
+    );
+
+    bza_reorder u_reorder (
+        .clk(clk),
+        .rst_n(rst_n),
+        .alloc(alloc[p]),
+        .can_alloc(can_alloc[p]),
+        .alloc_slot(alloc_slot[p]),
+        .release_valid(release_valid[p]),
+        .release_slot(release_slot),
+        .busy(busy[p]),
+        .drop_valid(drop_valid[p]),
+        .drop_slot(drop_slot[p]),
+        .beat_valid(kv_beat[p]),
+        .beat(beat[p]),
+        .done_valid(done_valid[p]),
+        .done_slot(done_slot[p]),
+        .err_valid(err_valid[p]),
+        .err_slot(err_slot[p]),
+        .beats(beats[p]),
+        .rd_en(rd_en[p]),
+        .rd_row(rd_row[p]),
+        .rd_data(rd_data[p])
+    );
+  end
+
+  bza_kv_issue u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .blocks(blocks),
+      .job_kill(job_kill),
+      .can_alloc(can_alloc),
+      .alloc_slot(alloc_slot),
+      .alloc(alloc),
+      .drop_valid(drop_valid),
+      .drop_slot(drop_slot),
+      .done_valid(done_valid),
+      .done_slot(done_slot),
+      .err_valid(err_valid),
+      .err_slot(err_slot),
+      .ar_valid(kv_ar_valid),
+      .ar_ready(kv_ar_ready),
+      .ar(kv_ar),
+      .blk_valid(blk_valid),
+      .blk(blk),
+      .blk_pop(blk_pop),
+      .poisoned(poisoned),
+      .part_end(part_end),
+      .part_end_fslot(part_end_fslot),
+      .retire(retire),
+      .err(err)
+  );
+
+  bza_kv_merge u_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .blk_valid(blk_valid),
+      .blk(blk),
+      .blk_pop(blk_pop),
+      .poisoned(poisoned),
+      .beats(beats),
+      .release_valid(release_valid),
+      .release_slot(release_slot),
+      .busy(busy),
+      .rd_en(rd_en),
+      .rd_row(rd_row),
+      .rd_data(rd_data),
+      .query_commit(query_commit),
+      .drain_free(drain_free),
+      .part_end(part_end),
+      .part_end_fslot(part_end_fslot),
+      .kv(kv)
+  );
+
+  // metadata requesters, flattened for the hub
+  for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_meta
+    assign req_valid[r] = meta[r].req_valid;
+    assign meta[r].req_ready = req_ready[r];
+    assign req_addr[r] = meta[r].req_addr;
+    assign req_beats_m1[r] = meta[r].req_beats_m1;
+    assign req_narrow[r] = meta[r].req_narrow;
+    assign req_check[r] = meta[r].req_check;
+    assign req_job[r] = meta[r].req_job;
+    assign meta[r].rsp_valid = rsp_valid[r];
+    assign rsp_ready[r] = meta[r].rsp_ready;
+    assign meta[r].rsp_data = rsp_data[r];
+    assign meta[r].rsp_last = rsp_last[r];
+    assign meta[r].rsp_err = rsp_err[r];
+  end
+
+  // the write tracker will drive hold; until then no read waits
+  bza_meta_hub u_hub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_addr(req_addr),
+      .req_beats_m1(req_beats_m1),
+      .req_narrow(req_narrow),
+      .req_check(req_check),
+      .hold('0),
+      .rsp_valid(rsp_valid),
+      .rsp_ready(rsp_ready),
+      .rsp_data(rsp_data),
+      .rsp_last(rsp_last),
+      .rsp_err(rsp_err),
+      .ar_valid(meta_ar_valid),
+      .ar_ready(meta_ar_ready),
+      .ar(meta_ar),
+      .beat_valid(meta_beat_valid),
+      .beat(beat)
+  );
+
+endmodule

@@ -1,0 +1,52 @@
+module bza_fetch_fifo #(
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 2,
+    localparam int unsigned PTR_W   = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic [WIDTH-1:0] push_data,
+    input logic pop,
+    output logic [WIDTH-1:0] head,
+    output logic empty,
+    output logic full
+);
+
+  logic [  WIDTH-1:0] entries[DEPTH];
+  logic [  PTR_W-1:0] wr_ptr;
+  logic [  PTR_W-1:0] rd_ptr;
+  logic [COUNT_W-1:0] count;
+
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      count  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr <= next_ptr(wr_ptr);
+      end
+      if (pop) begin
+        rd_ptr <= next_ptr(rd_ptr);
+      end
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entries[wr_ptr] <= push_data;
+    end
+  end
+
+  assign head  = entries[rd_ptr];
+  assign empty = count == '0;
+  assign full  = count == COUNT_W'(DEPTH);
+
+endmodule

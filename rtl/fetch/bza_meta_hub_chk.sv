@@ -1,0 +1,115 @@
+module bza_meta_hub_chk
+  import bza_pkg::*;
+  import bza_fetch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_META_REQ-1:0] req_valid,
+    input logic [NUM_META_REQ-1:0] req_ready,
+    input logic [ADDR_W-1:0] req_addr[NUM_META_REQ],
+    input logic [BEAT_IDX_W-1:0] req_beats_m1[NUM_META_REQ],
+    input logic [NUM_META_REQ-1:0] req_narrow,
+    input logic [NUM_META_REQ-1:0] rsp_valid,
+    input logic [NUM_META_REQ-1:0] rsp_ready,
+    input logic [AXI_DATA_W-1:0] rsp_data[NUM_META_REQ],
+    input logic [NUM_META_REQ-1:0] rsp_last,
+    input logic [NUM_META_REQ-1:0] rsp_err,
+    input logic [NUM_PORTS-1:0] beat_valid,
+    input logic [META_SLOT_W-1:0] beat_slot[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] arq_push,
+    input logic [META_SLOT_W-1:0] go_slot,
+    input logic [META_SLOTS-1:0] slot_busy_q[NUM_PORTS],
+    input logic [META_SLOTS-1:0] slot_done_q[NUM_PORTS]
+);
+
+  for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_req
+    logic [ADDR_W-1:0] addr;
+    logic [BEAT_IDX_W-1:0] beats_m1;
+    logic [AXI_DATA_W-1:0] data;
+    logic [ADDR_W+BEAT_IDX_W:0] request;
+    logic [AXI_DATA_W+1:0] response;
+    logic req_wait_q;
+    logic rsp_wait_q;
+    logic [ADDR_W+BEAT_IDX_W:0] request_q;
+    logic [AXI_DATA_W+1:0] response_q;
+
+    assign addr = req_addr[r];
+    assign beats_m1 = req_beats_m1[r];
+    assign data = rsp_data[r];
+    assign request = {addr, beats_m1, req_narrow[r]};
+    assign response = {data, rsp_last[r], rsp_err[r]};
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        req_wait_q <= 1'b0;
+        rsp_wait_q <= 1'b0;
+      end else begin
+        req_wait_q <= req_valid[r] && !req_ready[r];
+        rsp_wait_q <= rsp_valid[r] && !rsp_ready[r];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      request_q  <= request;
+      response_q <= response;
+    end
+
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_wait_q |-> req_valid[r] && request == request_q)
+    else $error("metadata request %0d changed before ready", r);
+
+    a_req_shape :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[r] |->
+        (req_narrow[r] && addr[2:0] == '0 && beats_m1 == '0)
+        || (!req_narrow[r] && addr[BEAT_SHIFT-1:0] == '0))
+    else $error("metadata request %0d misaligned", r);
+
+    a_rsp_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_wait_q |-> rsp_valid[r] && response == response_q)
+    else $error("metadata response %0d changed before ready", r);
+  end
+
+  // response space is reserved before issue and beats land in it
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [META_SLOT_W-1:0] slot;
+    logic [ META_SLOTS-1:0] busy;
+    logic [ META_SLOTS-1:0] done;
+
+    assign slot = beat_slot[p];
+    assign busy = slot_busy_q[p];
+    assign done = slot_done_q[p];
+
+    a_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n) arq_push[p] |-> !busy[go_slot])
+    else $error("metadata slot allocated twice on port %0d", p);
+
+    a_beat_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[p] |-> busy[slot] && !done[slot])
+    else $error("metadata beat without a reserved slot on port %0d", p);
+  end
+
+endmodule
+
+bind bza_meta_hub bza_meta_hub_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(req_valid),
+    .req_ready(req_ready),
+    .req_addr(req_addr),
+    .req_beats_m1(req_beats_m1),
+    .req_narrow(req_narrow),
+    .rsp_valid(rsp_valid),
+    .rsp_ready(rsp_ready),
+    .rsp_data(rsp_data),
+    .rsp_last(rsp_last),
+    .rsp_err(rsp_err),
+    .beat_valid(beat_valid),
+    .beat_slot(beat_slot),
+    .arq_push(arq_push),
+    .go_slot(go_slot),
+    .slot_busy_q(slot_busy_q),
+    .slot_done_q(slot_done_q)
+);

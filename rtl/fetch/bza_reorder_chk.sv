@@ -1,0 +1,75 @@
+module bza_reorder_chk
+  import bza_pkg::*;
+  import bza_fetch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic alloc,
+    input logic can_alloc,
+    input logic [KV_SLOT_W-1:0] alloc_slot,
+    input logic release_valid,
+    input logic [KV_SLOT_W-1:0] release_slot,
+    input logic drop_valid,
+    input logic [KV_SLOT_W-1:0] drop_slot,
+    input logic beat_valid,
+    input logic [KV_SLOT_W-1:0] beat_slot,
+    input logic rd_en,
+    input logic [KV_SLOT_W-1:0] rd_slot,
+    input logic [SLOT_COUNT_W-1:0] used,
+    input logic [REORDER_SLOTS-1:0] valid_q,
+    input logic [REORDER_SLOTS-1:0] done_q,
+    input logic [REORDER_SLOTS-1:0] released_q,
+    input logic [BEAT_COUNT_W-1:0] beats_q[REORDER_SLOTS]
+);
+
+  // no slot lost or duplicated
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) used == SLOT_COUNT_W'($countones(valid_q)))
+  else $error("slot ring count differs from the allocated slots");
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> can_alloc && !valid_q[alloc_slot])
+  else $error("slot allocated twice");
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> valid_q[release_slot] && !released_q[release_slot])
+  else $error("slot released while free or twice");
+
+  // beats land only in their own open slot
+  a_beat_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |->
+      valid_q[beat_slot] && !done_q[beat_slot] && beats_q[beat_slot] < BEAT_COUNT_W'(SLOT_BEATS))
+  else $error("beat for a slot that is free, complete or full");
+
+  a_drop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid |-> valid_q[drop_slot] && !done_q[drop_slot] && beats_q[drop_slot] == '0)
+  else $error("dropped burst already has data");
+
+  a_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> valid_q[rd_slot])
+  else $error("read of a free slot");
+
+endmodule
+
+bind bza_reorder bza_reorder_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc(alloc),
+    .can_alloc(can_alloc),
+    .alloc_slot(alloc_slot),
+    .release_valid(release_valid),
+    .release_slot(release_slot),
+    .drop_valid(drop_valid),
+    .drop_slot(drop_slot),
+    .beat_valid(beat_valid),
+    .beat_slot(beat_slot),
+    .rd_en(rd_en),
+    .rd_slot(rd_row[BANK_ADDR_W-1:TOKEN_IDX_W]),
+    .used(used),
+    .valid_q(valid_q),
+    .done_q(done_q),
+    .released_q(released_q),
+    .beats_q(beats_q)
+);
