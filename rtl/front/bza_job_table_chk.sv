@@ -1,0 +1,82 @@
+module bza_job_table_chk
+  import bza_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input job_state_e state[NUM_JOBS],
+    input logic [NUM_JOBS-1:0] recorded,
+    input logic [NUM_JOBS-1:0] kill,
+    input logic [NUM_JOBS-1:0] in_use,
+
+    input logic             alloc_valid,
+    input logic [JOB_W-1:0] alloc_job,
+    input logic             dispatch_valid,
+    input logic [JOB_W-1:0] dispatch_job,
+    input logic             finish_valid,
+    input logic [JOB_W-1:0] finish_job,
+    input logic             end_valid,
+    input logic [JOB_W-1:0] end_job,
+    input logic             record_take,
+    input logic [JOB_W-1:0] record_job,
+    input logic             free_valid,
+    input logic [JOB_W-1:0] free_job,
+
+    input logic [JOB_W:0] order_head,
+    input logic [JOB_W:0] order_tail
+);
+
+  // an entry is allocated only while free
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !in_use[alloc_job]);
+
+  // each allocation ends once and yields exactly one record
+  a_dispatch_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_valid |-> state[dispatch_job] == JS_QUEUED);
+  a_finish_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish_valid |-> state[finish_job] == JS_QUEUED);
+  a_end_running :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> state[end_job] == JS_RUNNING);
+  a_end_finish_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && finish_valid |-> end_job != finish_job);
+  a_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_take |-> state[record_job] == JS_DONE && !recorded[record_job]);
+  a_free_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> recorded[free_job]);
+
+  // the completion order queue never holds more than the table
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (order_tail - order_head) <= (JOB_W + 1)'(NUM_JOBS));
+
+  a_kill_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) (kill & ~in_use) == '0);
+
+endmodule
+
+bind bza_job_table bza_job_table_chk u_job_table_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state),
+    .recorded(recorded),
+    .kill(kill),
+    .in_use(in_use),
+    .alloc_valid(alloc_valid),
+    .alloc_job(alloc_job),
+    .dispatch_valid(dispatch_valid),
+    .dispatch_job(dispatch_job),
+    .finish_valid(finish_valid),
+    .finish_job(finish_job),
+    .end_valid(end_valid),
+    .end_job(end_job),
+    .record_take(record_take),
+    .record_job(record_job),
+    .free_valid(free_valid),
+    .free_job(free_job),
+    .order_head(order_head),
+    .order_tail(order_tail)
+);
