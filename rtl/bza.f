@@ -14,4 +14,11 @@ rtl/if/bza_query_if.sv
 rtl/if/bza_rd_if.sv
 rtl/if/bza_retire_if.sv
 rtl/if/bza_score_if.sv
+-f rtl/fetch/fetch.f
+-f rtl/front/front.f
+-f rtl/sched/sched.f
+-f rtl/walk/walk.f
+-f rtl/qload/qload.f
+-f rtl/compute/compute.f
+-f rtl/wb/wb.f
 rtl/bza_top.sv

@@ -93,15 +93,274 @@ module bza_top
     output logic irq
 );
 
-  // units are wired in as they land
-  assign s_axil_awready = 1'b0;
-  assign s_axil_wready = 1'b0;
-  assign s_axil_bresp = 2'b00;
-  assign s_axil_bvalid = 1'b0;
-  assign s_axil_arready = 1'b0;
-  assign s_axil_rdata = '0;
-  assign s_axil_rresp = 2'b00;
-  assign s_axil_rvalid = 1'b0;
-  assign irq = 1'b0;
+  // unit interfaces
+  bza_axil_if axil ();
+  bza_axi_rd_if port[NUM_PORTS] ();
+  bza_axi_wr_if axi_wr ();
+  bza_axi_wr_if writer[NUM_WRITERS] ();
+  bza_rd_if meta[NUM_META_REQ] ();
+  bza_err_if err[NUM_ERR_SRC] ();
+  bza_job_if jobs ();
+  bza_jobend_if job_end ();
+  bza_part_if part_walk ();
+  bza_part_if part_query ();
+  bza_part_if part_wb ();
+  bza_retire_if retire_walk ();
+  bza_retire_if retire_query ();
+  bza_retire_if retire_fetch ();
+  bza_retire_if retire_wb ();
+  bza_block_if blocks ();
+  bza_kv_if kv ();
+  bza_query_if #(.ROWS(ROWS)) query ();
+  bza_drain_if #(.ROWS(ROWS)) drain ();
+
+  logic [NUM_JOBS-1:0] job_kill;
+  logic seq_clear_valid;
+  logic [SEQ_W-1:0] seq_clear_seq;
+  logic [NUM_SEQ-1:0] seq_failed;
+  logic [NUM_PORTS-1:0] kv_beat;
+
+  // register slave
+
+  assign axil.awaddr = s_axil_awaddr;
+  assign axil.awvalid = s_axil_awvalid;
+  assign s_axil_awready = axil.awready;
+  assign axil.wdata = s_axil_wdata;
+  assign axil.wstrb = s_axil_wstrb;
+  assign axil.wvalid = s_axil_wvalid;
+  assign s_axil_wready = axil.wready;
+  assign s_axil_bresp = axil.bresp;
+  assign s_axil_bvalid = axil.bvalid;
+  assign axil.bready = s_axil_bready;
+  assign axil.araddr = s_axil_araddr;
+  assign axil.arvalid = s_axil_arvalid;
+  assign s_axil_arready = axil.arready;
+  assign s_axil_rdata = axil.rdata;
+  assign s_axil_rresp = axil.rresp;
+  assign s_axil_rvalid = axil.rvalid;
+  assign axil.rready = s_axil_rready;
+
+  // read managers
+  assign m_axi_rd0_arid = port[0].arid;
+  assign m_axi_rd0_araddr = port[0].araddr;
+  assign m_axi_rd0_arlen = port[0].arlen;
+  assign m_axi_rd0_arsize = port[0].arsize;
+  assign m_axi_rd0_arburst = port[0].arburst;
+  assign m_axi_rd0_arvalid = port[0].arvalid;
+  assign port[0].arready = m_axi_rd0_arready;
+  assign port[0].rid = m_axi_rd0_rid;
+  assign port[0].rdata = m_axi_rd0_rdata;
+  assign port[0].rresp = m_axi_rd0_rresp;
+  assign port[0].rlast = m_axi_rd0_rlast;
+  assign port[0].rvalid = m_axi_rd0_rvalid;
+  assign m_axi_rd0_rready = port[0].rready;
+
+  assign m_axi_rd1_arid = port[1].arid;
+  assign m_axi_rd1_araddr = port[1].araddr;
+  assign m_axi_rd1_arlen = port[1].arlen;
+  assign m_axi_rd1_arsize = port[1].arsize;
+  assign m_axi_rd1_arburst = port[1].arburst;
+  assign m_axi_rd1_arvalid = port[1].arvalid;
+  assign port[1].arready = m_axi_rd1_arready;
+  assign port[1].rid = m_axi_rd1_rid;
+  assign port[1].rdata = m_axi_rd1_rdata;
+  assign port[1].rresp = m_axi_rd1_rresp;
+  assign port[1].rlast = m_axi_rd1_rlast;
+  assign port[1].rvalid = m_axi_rd1_rvalid;
+  assign m_axi_rd1_rready = port[1].rready;
+
+  assign m_axi_rd2_arid = port[2].arid;
+  assign m_axi_rd2_araddr = port[2].araddr;
+  assign m_axi_rd2_arlen = port[2].arlen;
+  assign m_axi_rd2_arsize = port[2].arsize;
+  assign m_axi_rd2_arburst = port[2].arburst;
+  assign m_axi_rd2_arvalid = port[2].arvalid;
+  assign port[2].arready = m_axi_rd2_arready;
+  assign port[2].rid = m_axi_rd2_rid;
+  assign port[2].rdata = m_axi_rd2_rdata;
+  assign port[2].rresp = m_axi_rd2_rresp;
+  assign port[2].rlast = m_axi_rd2_rlast;
+  assign port[2].rvalid = m_axi_rd2_rvalid;
+  assign m_axi_rd2_rready = port[2].rready;
+
+  assign m_axi_rd3_arid = port[3].arid;
+  assign m_axi_rd3_araddr = port[3].araddr;
+  assign m_axi_rd3_arlen = port[3].arlen;
+  assign m_axi_rd3_arsize = port[3].arsize;
+  assign m_axi_rd3_arburst = port[3].arburst;
+  assign m_axi_rd3_arvalid = port[3].arvalid;
+  assign port[3].arready = m_axi_rd3_arready;
+  assign port[3].rid = m_axi_rd3_rid;
+  assign port[3].rdata = m_axi_rd3_rdata;
+  assign port[3].rresp = m_axi_rd3_rresp;
+  assign port[3].rlast = m_axi_rd3_rlast;
+  assign port[3].rvalid = m_axi_rd3_rvalid;
+  assign m_axi_rd3_rready = port[3].rready;
+
+  // write manager
+  assign m_axi_wr_awid = axi_wr.awid;
+  assign m_axi_wr_awaddr = axi_wr.awaddr;
+  assign m_axi_wr_awlen = axi_wr.awlen;
+  assign m_axi_wr_awsize = axi_wr.awsize;
+  assign m_axi_wr_awburst = axi_wr.awburst;
+  assign m_axi_wr_awvalid = axi_wr.awvalid;
+  assign axi_wr.awready = m_axi_wr_awready;
+  assign m_axi_wr_wdata = axi_wr.wdata;
+  assign m_axi_wr_wstrb = axi_wr.wstrb;
+  assign m_axi_wr_wlast = axi_wr.wlast;
+  assign m_axi_wr_wvalid = axi_wr.wvalid;
+  assign axi_wr.wready = m_axi_wr_wready;
+  assign axi_wr.bid = m_axi_wr_bid;
+  assign axi_wr.bresp = m_axi_wr_bresp;
+  assign axi_wr.bvalid = m_axi_wr_bvalid;
+  assign m_axi_wr_bready = axi_wr.bready;
+
+  // append path not built: its read, write and error channels stay idle
+  assign meta[META_REQ_SOURCE].req_valid = 1'b0;
+  assign meta[META_REQ_SOURCE].req_addr = '0;
+  assign meta[META_REQ_SOURCE].req_beats_m1 = '0;
+  assign meta[META_REQ_SOURCE].req_narrow = 1'b0;
+  assign meta[META_REQ_SOURCE].req_job = '0;
+  assign meta[META_REQ_SOURCE].req_check = 1'b0;
+  assign meta[META_REQ_SOURCE].rsp_ready = 1'b1;
+  assign writer[WRITER_APPEND].awid = WID_APPEND;
+  assign writer[WRITER_APPEND].awaddr = '0;
+  assign writer[WRITER_APPEND].awlen = '0;
+  assign writer[WRITER_APPEND].awsize = 3'd6;
+  assign writer[WRITER_APPEND].awburst = 2'b01;
+  assign writer[WRITER_APPEND].awvalid = 1'b0;
+  assign writer[WRITER_APPEND].wdata = '0;
+  assign writer[WRITER_APPEND].wstrb = '0;
+  assign writer[WRITER_APPEND].wlast = 1'b0;
+  assign writer[WRITER_APPEND].wvalid = 1'b0;
+  assign writer[WRITER_APPEND].bready = 1'b1;
+  assign err[ERR_SRC_APPEND].valid = 1'b0;
+  assign err[ERR_SRC_APPEND].job = '0;
+  assign err[ERR_SRC_APPEND].status = ST_OK;
+  assign err[ERR_SRC_APPEND].addr = '0;
+
+  // register file and job queue
+  bza_front front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axil(axil),
+      .desc_rd(meta[META_REQ_DESC]),
+      .cpl_wr(writer[WRITER_COMPLETION]),
+      .job_out(jobs),
+      .job_end(job_end),
+      .err(err),
+      .job_kill(job_kill),
+      .seq_clear_valid(seq_clear_valid),
+      .seq_clear_seq(seq_clear_seq),
+      .seq_failed(seq_failed),
+      .kv_beat(kv_beat),
+      .append_done_valid(1'b0),
+      .append_done_job('0),
+      .append_committed(1'b0),
+      .append_saturations('0),
+      .irq(irq)
+  );
+
+  // scheduler
+  bza_sched sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_in(jobs),
+      .part_walk(part_walk),
+      .part_query(part_query),
+      .part_wb(part_wb),
+      .retire_walk(retire_walk),
+      .retire_query(retire_query),
+      .retire_fetch(retire_fetch),
+      .retire_wb(retire_wb),
+      .job_end(job_end),
+      .job_kill(job_kill),
+      .seq_clear_valid(seq_clear_valid),
+      .seq_clear_seq(seq_clear_seq),
+      .seq_failed(seq_failed),
+      .append_reserved_valid(1'b0),
+      .append_reserved_job('0),
+      .append_failed_valid(1'b0),
+      .append_failed_job('0)
+  );
+
+  // block-table walker
+  bza_walker walker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .part(part_walk),
+      .blocks(blocks),
+      .table_rd(meta[META_REQ_TABLE]),
+      .scale_rd(meta[META_REQ_SCALE]),
+      .retire(retire_walk),
+      .err(err[ERR_SRC_WALK]),
+      .job_kill(job_kill)
+  );
+
+  // query loader
+  bza_qload #(
+      .ROWS(ROWS)
+  ) qload (
+      .clk(clk),
+      .rst_n(rst_n),
+      .part(part_query),
+      .query_rd(meta[META_REQ_QUERY]),
+      .query(query),
+      .retire(retire_query),
+      .err(err[ERR_SRC_QUERY]),
+      .job_kill(job_kill)
+  );
+
+  // read ports, KV fetch and reorder
+  bza_fetch fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .blocks(blocks),
+      .meta(meta),
+      .port(port),
+      .kv(kv),
+      .query_commit(query.commit),
+      .drain_free(drain.free),
+      .retire(retire_fetch),
+      .err(err[ERR_SRC_FETCH]),
+      .job_kill(job_kill),
+      .kv_beat(kv_beat)
+  );
+
+  // score, softmax and PV
+  bza_compute #(
+      .ROWS(ROWS)
+  ) compute (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kv(kv),
+      .query(query),
+      .drain(drain)
+  );
+
+  // normalize and write back
+  bza_wb #(
+      .ROWS(ROWS)
+  ) wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .part(part_wb),
+      .drain(drain),
+      .scratch_rd(meta[META_REQ_SCRATCH]),
+      .result_wr(writer[WRITER_RESULT]),
+      .retire(retire_wb),
+      .err(err[ERR_SRC_WB]),
+      .job_kill(job_kill)
+  );
+
+  // write arbiter
+  bza_wr_arb #(
+      .N(NUM_WRITERS)
+  ) wr_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .writer(writer),
+      .axi(axi_wr)
+  );
 
 endmodule

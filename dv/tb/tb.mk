@@ -17,12 +17,12 @@ endif
 
 # rtl/bza.f is kept by the integrator; until it exists the package, interfaces and top are listed here
 ifneq ($(wildcard $(TB_RTL_F)),)
-TB_RTL_ARGS := -f $(TB_RTL_F)
+TB_RTL_ARGS := -f $(TB_RTL_F) -f rtl/bza_chk.f
 else
 TB_RTL_ARGS := rtl/bza_pkg.sv $(sort $(wildcard rtl/if/*.sv)) rtl/bza_top.sv
 endif
 
-TB_VFLAGS := --cc --exe --build --timing --assert -Wall -Wno-fatal \
+TB_VFLAGS := --cc --exe --build --timing --assert -Wall -Wno-fatal --unroll-count 4 \
   --x-assign unique --x-initial unique --trace-fst -O2 -j $(TB_JOBS) --top-module bza_top \
   -CFLAGS -O2 -CFLAGS -I$(abspath dv/tb)
 
