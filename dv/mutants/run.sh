@@ -14,20 +14,23 @@ run_one() {
   local copy=$work/$id
   mkdir -p "$copy"
   (cd "$root" && git ls-files -z rtl dv Makefile | xargs -0 cp --parents -t "$copy")
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
+  # the drawn line may have moved since the draw; take the nearest line with the same text
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+matches = [i for i, text in enumerate(lines) if text.strip() == old]
+if not matches:
+    sys.exit(1)
+index = min(matches, key=lambda i: abs(i + 1 - number))
+indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
     echo -e "$id\tgone\t$test"
     return
   fi
-  python3 - "$copy/$file" "$line" "$new" <<'PY'
-import sys
-path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
   local unit=${test#unit-}
   (cd "$copy" && timeout "$limit" make -s "$test" BUILD=build JOBS=1 > run.log 2>&1)
   local status=$?
