@@ -768,8 +768,8 @@ unmasked token with score s_fx::
     elif ceil_s > M:   O = O + (ceil_s - M), M = ceil_s
     delta = s_fx - M * 2^32                     (delta <= 0)
 
-If delta < -64 * 2^32 the token's probability is zero and adds nothing. Otherwise
-k = delta >> 32 (-64 to 0), f = delta - k * 2^32 (0 to 2^32 - 1), and::
+If delta < -320 * 2^32 the token's probability is zero and adds nothing. Otherwise
+k = delta >> 32 (-320 to 0), f = delta - k * 2^32 (0 to 2^32 - 1), and::
 
     i  = f >> 26,  r = f mod 2^26
     h3 = 0x0E35846C
@@ -878,7 +878,8 @@ resource.
    * - doorbell and descriptor fetch
      - A descriptor is read only after the doorbell write that announces it has
        been accepted. Software must write the descriptor before the doorbell.
-       Descriptors are fetched and validated in index order.
+       Descriptors are validated in index order. The reads of announced
+       descriptors may be issued in any order.
    * - jobs of different sequences
      - Independent. Their partitions may interleave and their records may be
        written in any order.

@@ -116,7 +116,7 @@ package bza_pkg;
   localparam int unsigned SCORE_W = 48;
   localparam int unsigned REF_MAX_W = 17;
   localparam int unsigned OFFSET_W = 18;
-  localparam int unsigned PROB_FLOOR = 64;
+  localparam int unsigned PROB_FLOOR = 320;
   localparam int unsigned TERM_W = 36;
   localparam int unsigned TERM_SHIFT = 8;
   localparam int unsigned ACC_W = 56;

@@ -12,6 +12,7 @@ namespace bza_model {
 namespace {
 
 constexpr int64_t kOne32 = int64_t{1} << 32;
+constexpr int64_t kProbFloor = 320;
 
 void require(bool condition, const char *what) {
   if (!condition) throw std::logic_error(what);
@@ -217,7 +218,7 @@ const std::array<uint64_t, 256> &log_table() {
 }
 
 Probability exp2_fixed(int64_t delta) {
-  require(delta <= 0 && delta >= -64 * kOne32, "exp2 argument out of range");
+  require(delta <= 0 && delta >= -kProbFloor * kOne32, "exp2 argument out of range");
   const int64_t k = delta >> 32;
   const uint64_t f = static_cast<uint64_t>(delta - k * kOne32);
   const uint64_t i = f >> 26;
@@ -252,7 +253,7 @@ void RowState::step(int64_t s_fx, const Element *value, uint32_t v_scale) {
     ref_max = ceil_s;
   }
   const int64_t delta = s_fx - ref_max * kOne32;
-  if (delta < -64 * kOne32) return;
+  if (delta < -kProbFloor * kOne32) return;
 
   const Probability p = exp2_fixed(delta);
   const int base = p.k + static_cast<int>(offset);

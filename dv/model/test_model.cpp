@@ -264,7 +264,7 @@ void test_score_clamp() {
 void test_exp2() {
   Tally tally("exp2 within 2^-29 relative");
   const int64_t one = int64_t{1} << 32;
-  std::vector<int64_t> deltas = {0, -1, -64 * one, -64 * one + 1, -one, -one + 1, -(int64_t{1} << 26)};
+  std::vector<int64_t> deltas = {0, -1, -320 * one, -320 * one + 1, -one, -one + 1, -(int64_t{1} << 26)};
   for (int i = 1; i < 64; i++) deltas.push_back(-(int64_t{i} << 26));
   for (int i = 0; i < 200000; i++)
     deltas.push_back(-static_cast<int64_t>(std::uniform_int_distribution<uint64_t>(0, 64 * uint64_t(one))(rng)));
@@ -355,7 +355,7 @@ void test_row() {
     std::array<quad, kHeadDim> acc{};
     for (int t = 0; t < tokens; t++) {
       const quad p = exp2q(ldexpq(static_cast<quad>(scores[t]), -32) - top);
-      if (p < ldexpq(quad(1.0), -64)) continue;
+      if (p < ldexpq(quad(1.0), -320)) continue;
       sum += p;
       for (int d = 0; d < kHeadDim; d++) {
         const quad term = p * element_quad(values[t][d], 10) * fp32_quad(v_scale);
@@ -772,7 +772,7 @@ void test_job_accuracy() {
   }
 }
 
-// A token more than 64 below the running maximum adds nothing, but one that came
+// A token more than 320 below the running maximum adds nothing, but one that came
 // before the maximum moved keeps its share, so the floor depends on token order.
 void test_probability_floor() {
   for (const float k_scale : {3.8f, 6.0f}) {
@@ -793,7 +793,7 @@ void test_probability_floor() {
     const JobResult result = scene.run(desc);
     scene.apply(result);
     const double gap = 128 * static_cast<double>(k_scale) * fp32_value(0x3DB504F3) / std::log(2.0);
-    const double tail = std::ceil(gap) <= 64 ? 2 : 1;
+    const double tail = std::ceil(gap) <= 320 ? 2 : 1;
     const double expected = tail * std::exp2(-gap) / (1 + tail * std::exp2(-gap));
     const double out = bf16_value(outputs(scene, desc)[0]);
     check(result.status == kOk && std::fabs(out - expected) <= expected * std::ldexp(1.0, -8),

@@ -13,7 +13,7 @@ run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$work/$id
   mkdir -p "$copy"
-  (cd "$root" && git ls-files -z rtl dv Makefile | xargs -0 cp --parents -t "$copy")
+  (cd "$root" && git archive HEAD rtl dv Makefile) | tar -x -C "$copy"
   # the drawn line may have moved since the draw; take the nearest line with the same text
   if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys

@@ -71,7 +71,7 @@ def attention(case, scores):
 
 
 def floored_attention(case, scores):
-    # A token more than 64 below the running reference maximum of its partition
+    # A token more than 320 below the running reference maximum of its partition
     # adds nothing in the block. This reference drops the same tokens, to tell that
     # loss apart from an arithmetic fault.
     v = decode_e4m3(case["v"]) * case["v_scale"].astype(np.float64)[:, None]
@@ -83,7 +83,7 @@ def floored_attention(case, scores):
         for start in range(0, length, part_len):
             part = log2_scores[:, start:start + part_len]
             running = np.ceil(np.maximum.accumulate(part, axis=1))
-            keep[:, start:start + part_len] = np.isfinite(part) & (part - running >= -64)
+            keep[:, start:start + part_len] = np.isfinite(part) & (part - running >= -320)
     top = scores.max(axis=1, keepdims=True)
     weights = np.where(keep, np.exp(scores - top), 0.0)
     return (weights @ v) / weights.sum(axis=1, keepdims=True)

@@ -58,6 +58,7 @@ void Scoreboard::set_rings(uint64_t desc_base, int desc_log2, uint64_t cpl_base,
 void Scoreboard::ring_reset() {
   desc_announced_ = 0;
   desc_fetched_ = 0;
+  desc_read_ahead_.clear();
   cpl_prod_ = 0;
   cpl_cons_ = 0;
   record_writes_ = 0;
@@ -219,14 +220,18 @@ void Scoreboard::on_read_address(const ReadBurst &burst) {
   const uint64_t desc_end = desc_base_ + uint64_t{64} * desc_entries_;
   if (burst.addr < desc_end && burst.end() > desc_base_) {
     for (uint64_t addr = burst.addr; addr < burst.end(); addr += 64) {
+      // reads of announced descriptors may be issued in any order, each exactly once
       const uint32_t slot = static_cast<uint32_t>((addr - desc_base_) / 64);
-      if (desc_fetched_ == desc_announced_) {
-        TB_ERROR("descriptor slot %u read with no descriptor announced (DESC_PROD %u)", slot,
+      const uint32_t ahead = (slot + desc_entries_ - desc_fetched_ % desc_entries_) % desc_entries_;
+      const uint16_t index = static_cast<uint16_t>(desc_fetched_ + ahead);
+      const uint16_t window = static_cast<uint16_t>(desc_announced_ - desc_fetched_);
+      if (ahead >= window) {
+        TB_ERROR("descriptor slot %u read with no descriptor announced for it (DESC_PROD %u)", slot,
                  desc_announced_);
-      } else if (slot != desc_fetched_ % desc_entries_) {
-        TB_ERROR("descriptor slot %u read, next in order is %u", slot, desc_fetched_ % desc_entries_);
+      } else if (!desc_read_ahead_.insert(index).second) {
+        TB_ERROR("descriptor %u read twice", index);
       }
-      desc_fetched_++;
+      while (desc_read_ahead_.erase(desc_fetched_) != 0) desc_fetched_++;
     }
   }
 

@@ -170,6 +170,7 @@ class Scoreboard : public AxiObserver {
   int cpl_log2_ = 1;
   uint16_t desc_announced_ = 0;
   uint16_t desc_fetched_ = 0;
+  std::set<uint16_t> desc_read_ahead_;
   uint16_t cpl_prod_ = 0;
   uint16_t cpl_cons_ = 0;
   uint16_t record_writes_ = 0;

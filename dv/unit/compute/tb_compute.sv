@@ -234,7 +234,7 @@ module tb_compute;
           end
 
           delta = token.score[r] - (part.state[r].ref_max <<< 32);
-          if (delta >= -(64'sd64 <<< 32)) begin
+          if (delta >= -(longint'(PROB_FLOOR) <<< 32)) begin
             longint k;
             longint unsigned frac;
             longint unsigned sig_p;
