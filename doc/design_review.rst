@@ -24,7 +24,8 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - high
      - None inside the design. The target stands, the figure is listed as a known
        issue, and the stall process and measurement are specified exactly.
-     - ``perf_decode_batch`` (not yet run against the full block)
+     - ``perf_decode_batch_n1`` and ``perf_decode_batch_n4`` (``make perf``); the
+       measured figure is in the README
    * - DR2
      - Zero-mean V, L = 1024, with 24-bit significands through Q, score and p:
        4 to 10 of 307,200 elements land beyond 2 ulps. FP32 partials over four
@@ -34,7 +35,9 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - Q kept exact, at least 32-bit significands through score, factors, exp2,
        p and p times the V scale, s - M with 32 fraction bits, 56-bit
        accumulators, FP64 partials.
-     - ``numerics_zero_mean``, ``numerics_positive``, ``split_vs_unsplit``
+     - ``make numerics`` (zero-mean and positive V, split against unsplit), and
+       every top-level job test, which compares outputs byte for byte with the
+       reference model and with float64 attention
    * - DR3
      - 128-token decode jobs with every Q read on one port: that port carries 160
        beats per job, 0.714 tokens per cycle against 0.75. Scale reads pinned to
@@ -42,14 +45,16 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - medium
      - Every metadata stream is spread over all four ports with a destination tag
        per request, and budgets are stated per port in bursts.
-     - ``perf_short_jobs`` with per-port beat and burst counts
+     - ``perf_short_jobs_n1`` and ``perf_short_jobs_n4`` (``make perf``), which
+       report per-port beats and outstanding bursts
    * - DR4
      - The first accumulate loop (rescale, compare, swap, align, add, carry-out
        mux) takes about 3.3 ns against 3.0 ns, in 4,128 copies.
      - medium
      - Rescale moved to the term side as an exponent offset, and overflow headroom
        checked from the stored value, leaving compare, shift and add in the loop.
-     - synthesis and timing of one accumulator lane (``make timing-lane``)
+     - ``make timing-lane``: one accumulator lane synthesized for ASAP7 has +1.77 ns
+       of slack at 3.0 ns at the slow corner before placement
    * - DR5
      - Job A of sequence 5 appends and reserves, job B of sequence 5 is released,
        then A's source read returns SLVERR. B waits forever or reads unwritten
@@ -58,7 +63,10 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - A failed append releases its entries and sets the sequence's append-failed
        flag, and every later job of the sequence ends with DEPENDENCY until
        software clears it. A reserved append is not cancelled by abort.
-     - append error tests with a dependent job (not built yet)
+     - ``append_source_slverr_dependent``, ``append_write_slverr_dependent``,
+       ``append_abort_before_reservation_dependent`` and
+       ``append_abort_after_reservation_dependent`` (known issues until the append
+       path is built)
    * - DR6
      - A V burst of the last block returns SLVERR on beat 31 after the siblings
        finished. The end-of-partition token is discarded, the PV array is never
@@ -67,14 +75,16 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - The reorder output sends one kill token with the end mark in place of the
        discarded tail. It passes fully masked, swaps Q, clears the PV array and
        frees the slot. Walker faults, bad scales and aborts use it too.
-     - ``err_last_beat_then_clean``, ``abort_in_flight_then_clean``
+     - ``error_last_beat_after_siblings``, ``abort_reads_in_flight``
    * - DR7
      - The first token appended to a page is all zeros, so its scale is 0 and every
        later read of the page faults. A subnormal amax overflows the reciprocal.
      - high
      - The scale is floored to 2^-126, and a non-finite source value fails the
        append before any write.
-     - append scale tests (not built yet)
+     - ``append_zero_first_token``, ``append_tiny_first_token``,
+       ``append_nan_source``, ``append_inf_source`` (known issues until the append
+       path is built)
    * - DR8
      - A later job's scale read, held at the head of a port's metadata queue behind
        an earlier job's scale write, blocks the earlier job's source read on the
@@ -83,13 +93,15 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - Reads are checked before they enter a port queue, a held read waits in its
        requester's holding slot, source reads are never held, and a job takes its
        own writes by bypass.
-     - ordering models (``make model``), same-sequence append test (not built yet)
+     - ``make model``, and ``append_same_seq_h2_draft4_max_latency`` (known issue
+       until the append path is built)
    * - DR9
      - With one tracker entry per 64-byte line, a four-token append that opens a
        page needs 17 entries and a split partial 132.
      - medium
      - Tracker entries are address ranges.
-     - tracker proof and concurrent-append test (not built yet)
+     - ``append_four_concurrent_cross_page`` (known issue until the append path is
+       built); the tracker proof is not written yet
    * - DR10
      - An append to a page that it did not open reserves, releases the next job,
        and then its scale read returns SLVERR or NaN. None of the listed failures
@@ -98,7 +110,7 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - high
      - An error or invalid value on the append path's scale read fails the append,
        with the same release and flag.
-     - specified; append test not built yet
+     - ``make model``; no top-level test yet
    * - DR11
      - A translation-cache line keeps an old entry of a sequence's block table.
        Software allocates a new page, writes the entry and submits an append. An
@@ -106,7 +118,7 @@ the test or run that covers it. A row whose test does not exist yet says so.
        to another sequence.
      - high
      - A line filled for one job is never used by another job.
-     - walker unit test ``table_rewrite_seen``; top-level test not yet written
+     - walker unit test (table reuse scenario); no top-level test yet
    * - DR12
      - J1 and J2 of one sequence both reserve appends and J2's scale read waits on
        J1's scale write. J1 fails on a NaN source and releases without writing the
@@ -115,11 +127,11 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - high
      - A dependency failure fails the job's own append even after reservation,
        and the flag is set before the older job's reservations are released.
-     - ordering model; append test not built yet
+     - ``make model``; no top-level test yet
    * - DR13
      - With 6 of 8 bursts kept for KV, metadata has 2 per port. A 128-token decode
        job with append needs about 16 metadata reads at 108 cycles mean latency,
        216 cycles per job or 0.59 tokens per cycle against 0.75.
      - high
      - KV is guaranteed 4 bursts per port and the other 4 are shared on demand.
-     - ``perf_short_jobs`` with per-port burst counts
+     - ``perf_short_jobs_n1`` with per-port burst counts

@@ -1,0 +1,180 @@
+module bza_wb_chk
+  import bza_pkg::*;
+  import bza_wb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic aw_valid,
+    input logic aw_ready,
+    input logic [ADDR_W-1:0] aw_addr,
+    input logic [AXI_LEN_W-1:0] aw_len,
+    input logic w_valid,
+    input logic w_ready,
+    input logic [AXI_DATA_W-1:0] w_data,
+    input logic [AXI_STRB_W-1:0] w_strb,
+    input logic w_last,
+    input logic b_valid,
+    input logic b_ready,
+    input logic [AXI_ID_W-1:0] b_id,
+    input logic req_valid,
+    input logic req_ready,
+    input logic [ADDR_W-1:0] req_addr,
+    input logic [4:0] req_beats_m1,
+    input logic rsp_ready,
+    input logic err_valid,
+    input logic err_ready,
+    input logic [JOB_W-1:0] err_job,
+    input logic [ADDR_W-1:0] err_addr,
+    input logic part_ready,
+    input logic drain_valid,
+    input logic drain_free,
+    input logic [JOB_W-1:0] drain_job,
+    input logic retire_valid,
+    input logic drain_start,
+    input logic [JOB_W-1:0] drain_entry_job,
+    input logic [SLOT_W:0] occupancy,
+    input logic ack_valid,
+    input logic [PENDING_W-1:0] ack_pending,
+    input logic [BURST_LEN_W-1:0] ack_len,
+    input logic drop_valid,
+    input logic [PENDING_W-1:0] drop_pending,
+    input logic [BURST_LEN_W-1:0] drop_len,
+    input logic conv_start,
+    input logic conv_busy,
+    input logic comb_start,
+    input logic comb_busy,
+    input logic [$clog2(COMB_MAX_BEATS+1)-1:0] comb_pending
+);
+
+  // nothing is offered or accepted in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid && !b_ready && !req_valid &&
+                   !rsp_ready && !err_valid && !part_ready && !drain_free && !retire_valid)
+  else $error("wb handshake active in reset");
+
+  // handshakes hold until accepted
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=>
+                   aw_valid && $stable(
+      aw_addr
+  ) && $stable(
+      aw_len
+  ))
+  else $error("wb write address changed before awready");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+      w_data
+  ) && $stable(
+      w_strb
+  ) && $stable(
+      w_last
+  ))
+  else $error("wb write data changed before wready");
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=>
+                   req_valid && $stable(
+      req_addr
+  ) && $stable(
+      req_beats_m1
+  ))
+  else $error("wb scratch request changed before req_ready");
+
+  a_err_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=>
+                   err_valid && $stable(
+      err_job
+  ) && $stable(
+      err_addr
+  ))
+  else $error("wb error report changed before ready");
+
+  a_bid :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_id == WID_RESULT)
+  else $error("wb write response with a foreign ID");
+
+  // drain and partition order
+  a_free_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_free |-> drain_valid)
+  else $error("wb freed a drain set that was not valid");
+
+  a_drain_job :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_start |-> drain_job == drain_entry_job)
+  else $error("wb drain set of another job than the partition in order");
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (SLOT_W + 1)'(SLOTS))
+  else $error("wb partition queue overflow");
+
+  a_conv_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_start |-> !conv_busy)
+  else $error("wb drain read started while busy");
+
+  a_comb_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_start |-> !comb_busy)
+  else $error("wb combine started while busy");
+
+  a_comb_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_pending <= ($clog2(
+      COMB_MAX_BEATS + 1
+  ))'(COMB_MAX_BEATS))
+  else $error("wb scratch reads above the budget");
+
+  // pending beats never go negative
+  a_ack_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_valid |->
+                   ack_pending >= PENDING_W'(ack_len))
+  else $error("wb write response for a slot without pending beats");
+
+  a_drop_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |->
+                   drop_pending >= PENDING_W'(drop_len))
+  else $error("wb dropped burst for a slot without pending beats");
+
+endmodule
+
+bind bza_wb bza_wb_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .aw_valid(result_wr.awvalid),
+    .aw_ready(result_wr.awready),
+    .aw_addr(result_wr.awaddr),
+    .aw_len(result_wr.awlen),
+    .w_valid(result_wr.wvalid),
+    .w_ready(result_wr.wready),
+    .w_data(result_wr.wdata),
+    .w_strb(result_wr.wstrb),
+    .w_last(result_wr.wlast),
+    .b_valid(result_wr.bvalid),
+    .b_ready(result_wr.bready),
+    .b_id(result_wr.bid),
+    .req_valid(scratch_rd.req_valid),
+    .req_ready(scratch_rd.req_ready),
+    .req_addr(scratch_rd.req_addr),
+    .req_beats_m1(scratch_rd.req_beats_m1),
+    .rsp_ready(scratch_rd.rsp_ready),
+    .err_valid(err.valid),
+    .err_ready(err.ready),
+    .err_job(err.job),
+    .err_addr(err.addr),
+    .part_ready(part.ready),
+    .drain_valid(drain.valid),
+    .drain_free(drain.free),
+    .drain_job(drain.tok.job),
+    .retire_valid(retire.valid),
+    .drain_start(drain_start),
+    .drain_entry_job(entries[drain_slot].job),
+    .occupancy(occupancy),
+    .ack_valid(ack_valid),
+    .ack_pending(slot_pending[ack_slot]),
+    .ack_len(ack_len),
+    .drop_valid(drop_valid),
+    .drop_pending(slot_pending[drop_slot]),
+    .drop_len(drop_len),
+    .conv_start(drain_start),
+    .conv_busy(conv_busy),
+    .comb_start(comb_start),
+    .comb_busy(comb_busy),
+    .comb_pending(u_comb.pending_beats)
+);

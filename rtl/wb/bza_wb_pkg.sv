@@ -1,0 +1,107 @@
+package bza_wb_pkg;
+  import bza_pkg::*;
+
+  // partition queue
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned PENDING_W = 10;
+
+  // write queues and bursts
+  localparam int unsigned BEAT_ADDR_W = ADDR_W - 6;
+  localparam int unsigned BURST_LEN_W = 4;
+  localparam int unsigned WRQ_DEPTH = 8;
+  localparam int unsigned OWNER_DEPTH = 64;
+  localparam int unsigned LSE_ENTRIES = 2;
+  localparam int unsigned LSE_BEAT_OFFSET = LSE_OFFSET / BEAT_BYTES;
+  localparam int unsigned SCRATCH_ROW_BEATS = SCRATCH_ROW_BYTES / BEAT_BYTES;
+  localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / FP64_W;
+
+  // scratch reads of the combiner
+  localparam int unsigned COMB_MAX_BEATS = 8 * SCRATCH_ROW_BEATS;
+  localparam int unsigned COMB_MAX_REQS = 8;
+  localparam int unsigned COMB_GROUPS = HEAD_DIM / WORDS_PER_BEAT;
+  localparam int signed SKIP_LIMIT = -700;
+
+  // maxima of split jobs waiting for the combiner
+  localparam int unsigned MAX_SETS = 4;
+  localparam int unsigned MAX_SET_W = $clog2(MAX_SETS);
+
+  // fp64 fields
+  localparam int unsigned FP64_FRAC_W = 52;
+  localparam int unsigned FP64_EXP_W = 11;
+  localparam int unsigned FP64_BIAS = 1023;
+  localparam logic [FP64_W-1:0] FP64_NEG_INF = 64'hFFF0_0000_0000_0000;
+  localparam int unsigned QUOTIENT_EXP_W = 13;
+
+  typedef logic [FP64_W-1:0] fp64_t;
+
+  // one quarter row on its way to the output divider
+  typedef struct packed {
+    logic [SLOT_W-1:0]           slot;
+    logic                        combined;
+    logic [ROW_W-1:0]            row;
+    logic [QUARTER_W-1:0]        quarter;
+    logic                        last_row;
+    logic [QTOK_W-1:0]           qtok;
+    logic [ADDR_W-1:0]           out_ptr;
+    logic signed [REF_MAX_W-1:0] ref_max;
+  } quarter_t;
+
+  // a finished burst waiting for its address handshake
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [BURST_LEN_W-1:0] len;
+    logic [SLOT_W-1:0]      slot;
+  } burst_t;
+
+  // log-sum-exp words of one job
+  typedef struct packed {
+    logic [MAX_ROWS-1:0][FP32_W-1:0] words;
+    logic [ADDR_W-1:0]               out_ptr;
+    logic [QTOK_W-1:0]               qtok;
+    logic [SLOT_W-1:0]               slot;
+  } lse_entry_t;
+
+  function automatic logic [BURST_LEN_W-1:0] lse_beats(input logic [QTOK_W-1:0] qtok);
+    return BURST_LEN_W'(({1'b0, qtok} + 1'b1) >> 1);
+  endfunction
+
+  function automatic logic [PENDING_W-1:0] output_beats(input logic [QTOK_W-1:0] qtok);
+    return PENDING_W'(32 * qtok) + PENDING_W'(lse_beats(qtok));
+  endfunction
+
+  function automatic logic [PENDING_W-1:0] scratch_beats(input logic [QTOK_W-1:0] qtok);
+    return PENDING_W'(GROUP_HEADS * SCRATCH_ROW_BEATS) * PENDING_W'(qtok);
+  endfunction
+
+  // shift left until the top bit is set, by halving steps
+  function automatic logic [63:0] normalize64(input logic [63:0] value, output logic [5:0] zeros);
+    logic [63:0] shifted;
+    shifted  = value;
+    zeros[5] = shifted[63:32] == '0;
+    if (zeros[5]) shifted = shifted << 32;
+    zeros[4] = shifted[63:48] == '0;
+    if (zeros[4]) shifted = shifted << 16;
+    zeros[3] = shifted[63:56] == '0;
+    if (zeros[3]) shifted = shifted << 8;
+    zeros[2] = shifted[63:60] == '0;
+    if (zeros[2]) shifted = shifted << 4;
+    zeros[1] = shifted[63:62] == '0;
+    if (zeros[1]) shifted = shifted << 2;
+    zeros[0] = !shifted[63];
+    if (zeros[0]) shifted = shifted << 1;
+    return shifted;
+  endfunction
+
+  function automatic logic [127:0] normalize128(input logic [127:0] value,
+                                                output logic [6:0] zeros);
+    logic [127:0] shifted;
+    logic [  5:0] low_zeros;
+    zeros[6] = value[127:64] == '0;
+    shifted = zeros[6] ? value << 64 : value;
+    shifted[127:64] = normalize64(shifted[127:64], low_zeros);
+    zeros[5:0] = low_zeros;
+    return shifted;
+  endfunction
+
+endpackage

@@ -1,0 +1,142 @@
+module bza_wr_arb_chk
+  import bza_pkg::*;
+#(
+    parameter int unsigned N = NUM_WRITERS
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic aw_valid,
+    input logic aw_ready,
+    input logic [AXI_ID_W-1:0] aw_id,
+    input logic [ADDR_W-1:0] aw_addr,
+    input logic [AXI_LEN_W-1:0] aw_len,
+    input logic w_valid,
+    input logic w_ready,
+    input logic [AXI_DATA_W-1:0] w_data,
+    input logic w_last,
+    input logic b_valid,
+    input logic b_ready,
+    input logic [N-1:0] b_match,
+    input logic [N-1:0] aw_grant,
+    input logic [N-1:0] id_known,
+    input logic [AXI_ID_W-1:0] writer_id[N],
+    input logic [AXI_ID_W-1:0] known_id[N]
+);
+
+  localparam int unsigned BURSTS = 16;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid && !b_ready)
+  else $error("write arbiter handshake active in reset");
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=>
+                   aw_valid && $stable(
+      aw_id
+  ) && $stable(
+      aw_addr
+  ) && $stable(
+      aw_len
+  ))
+  else $error("write arbiter address changed before awready");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+      w_data
+  ) && $stable(
+      w_last
+  ))
+  else $error("write arbiter data changed before wready");
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aw_grant))
+  else $error("write arbiter granted two writers");
+
+  a_response_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> $onehot(b_match))
+  else $error("write response ID matches no writer or several");
+
+  for (genvar index = 0; index < N; index++) begin : g_writer
+    a_fixed_id :
+    assert property (@(posedge clk) disable iff (!rst_n) aw_grant[index] && id_known[index] |->
+                     writer_id[index] == known_id[index])
+    else $error("writer changed its AWID");
+  end
+
+  // W beats of each burst match the length of the address in order
+  logic [AXI_LEN_W-1:0] lengths[BURSTS];
+  logic [$clog2(BURSTS)-1:0] length_wr;
+  logic [$clog2(BURSTS)-1:0] length_rd;
+  logic [$clog2(BURSTS):0] length_count;
+  logic [AXI_LEN_W:0] beats;
+  logic aw_done;
+  logic w_done;
+  logic burst_done;
+
+  assign aw_done = aw_valid && aw_ready;
+  assign w_done = w_valid && w_ready;
+  assign burst_done = w_done && w_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      length_wr <= '0;
+      length_rd <= '0;
+      length_count <= '0;
+      beats <= '0;
+    end else begin
+      if (aw_done) begin
+        lengths[length_wr] <= aw_len;
+        length_wr <= length_wr + 1'b1;
+      end
+      if (burst_done) begin
+        length_rd <= length_rd + 1'b1;
+      end
+      if (w_done) begin
+        beats <= w_last ? '0 : beats + 1'b1;
+      end
+      length_count <= length_count + ($clog2(
+          BURSTS
+      ) + 1)'(aw_done) - ($clog2(
+          BURSTS
+      ) + 1)'(burst_done);
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_done |-> length_count != '0 || aw_done)
+  else $error("write arbiter sent data before its address");
+
+  a_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_done && length_count != '0 |->
+                   beats == (AXI_LEN_W + 1)'(lengths[length_rd]))
+  else $error("write arbiter burst length differs from awlen");
+
+  a_burst_last :
+  assert property (@(posedge clk) disable iff (!rst_n) w_done && !w_last && length_count != '0 |->
+                   beats < (AXI_LEN_W + 1)'(lengths[length_rd]))
+  else $error("write arbiter burst missing wlast");
+
+endmodule
+
+bind bza_wr_arb bza_wr_arb_chk #(
+    .N(N)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .aw_valid(axi.awvalid),
+    .aw_ready(axi.awready),
+    .aw_id(axi.awid),
+    .aw_addr(axi.awaddr),
+    .aw_len(axi.awlen),
+    .w_valid(axi.wvalid),
+    .w_ready(axi.wready),
+    .w_data(axi.wdata),
+    .w_last(axi.wlast),
+    .b_valid(axi.bvalid),
+    .b_ready(axi.bready),
+    .b_match(b_match),
+    .aw_grant(aw_grant),
+    .id_known(id_known),
+    .writer_id(aw_id),
+    .known_id(id_of)
+);

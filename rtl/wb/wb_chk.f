@@ -1,0 +1,3 @@
+rtl/wb/bza_wb_chk.sv
+rtl/wb/bza_wb_wrq_chk.sv
+rtl/wb/bza_wr_arb_chk.sv
