@@ -837,8 +837,9 @@ partition order::
     sum* = sum over partials of sum_p * 2^(M_p - M*)
     acc* = sum over partials of acc_p[d] * 2^(M_p - M*)
 
-Each scaling is exact. For a job with one partition, M*, sum* and acc* are that
-partition's values.
+Each scaling by a power of two and each add follows IEEE 754, including gradual
+underflow (a scaling is exact unless its result is subnormal). For a job with one
+partition, M*, sum* and acc* are that partition's values.
 
 Output and log-sum-exp
 ~~~~~~~~~~~~~~~~~~~~~~
