@@ -14,20 +14,7 @@ run_one() {
   local copy=$work/$id
   mkdir -p "$copy"
   (cd "$root" && git archive HEAD rtl dv Makefile) | tar -x -C "$copy"
-  # the drawn line may have moved since the draw; take the nearest line with the same text
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-matches = [i for i, text in enumerate(lines) if text.strip() == old]
-if not matches:
-    sys.exit(1)
-index = min(matches, key=lambda i: abs(i + 1 - number))
-indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-lines[index] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo -e "$id\tgone\t$test"
     return
   fi
