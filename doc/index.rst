@@ -1,0 +1,12 @@
+Berezina-ATTN
+=============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   microarchitecture
+   scheduler
+   compute
+   ordering_model
+   design_review
