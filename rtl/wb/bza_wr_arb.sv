@@ -139,9 +139,21 @@ module bza_wr_arb
   logic w_active;
   logic w_done;
 
+  // data waits for its own address handshake, so no subordinate sees W before AW
+  logic [ORDER_PTR_W:0] address_ahead;
+
   assign w_owner  = order_q[order_rd];
-  assign w_active = rst_n && order_count != '0;
+  assign w_active = rst_n && order_count != '0 && address_ahead != '0;
   assign w_done   = axi.wvalid && axi.wready && axi.wlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      address_ahead <= '0;
+    end else begin
+      address_ahead <= address_ahead + (ORDER_PTR_W + 1)'(axi.awvalid && axi.awready) -
+          (ORDER_PTR_W + 1)'(w_done);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
