@@ -3,11 +3,11 @@
 Berezina-ATTN is a paged key-value attention engine for LLM inference, written in
 SystemVerilog for ASAP7 at 333 MHz. It computes grouped-query decode and
 speculative-verification attention for one KV head per job: FP8 E4M3 K and V pages
-are streamed once from four 512-bit AXI4 read ports at up to one token per cycle
-against up to 32 BF16 query rows (8 query heads times 1 to 4 query tokens), with
-an online softmax, split-K partitions, and BF16 outputs with the per-row
-log-sum-exp. Jobs are 64-byte descriptors in a ring in memory, and every job ends
-with one completion record in a second ring.
+are streamed once from four 512-bit AXI4 read ports against up to 32 BF16 query
+rows (8 query heads times 1 to 4 query tokens), with an online softmax, split-K
+partitions, and BF16 outputs with the per-row log-sum-exp. Jobs are 64-byte
+descriptors in a ring in memory, and every job ends with one completion record in
+a second ring.
 
 ```
             AXI4-Lite                                      irq
@@ -23,8 +23,8 @@ ring    | job queue   |<--end---|           |            | walker     |
                |                +-----------+      |     +-----+------+
                |                                   v           | K, V in token order
         +------+--------+   drain   +-----------------------+  |
-        | normalize and |<----------| score -> softmax -> PV |<-+
-        | write back    |           +-----------------------+
+        | normalize,    |<----------| score -> softmax -> PV |<-+
+        | combine, write|           +-----------------------+
         +------+--------+
                |
      write arbiter ==> AXI4 write
@@ -32,38 +32,95 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 ## Features
 
-The feature list and the measured results are filled in as each unit is
-integrated and tested at the top level.
+- AXI4-Lite register file with the full register map of `doc/interface.rst`,
+  C header in `sw/bza_regs.h`.
+- Descriptor ring with doorbell and burst fetch, 64-entry job table, completion
+  ring with phase bit, interrupt coalescing by count and by timer, abort, counters
+  and first-error log.
+- Scheduler that splits jobs into partitions of a programmable length, keeps four
+  partitions in the fetch path and holds jobs behind earlier appends of their
+  sequence.
+- Block-table walker with a translation cache whose lines serve only the job that
+  filled them, scale-pair reads, and table and scale faults that end the job.
+- Four read ports with KV and metadata queues (KV guaranteed 4 of 8 bursts), a
+  metadata hub that spreads every stream over the ports, 256-beat reorder buffers
+  per port, and token-ordered K and V streams with credits. Read errors, faults
+  and aborts end the partition with a kill token.
+- Query loader with double-buffered Q and the pre-scale factor.
+- Score array (32 x 128 BF16 x E4M3 products per cycle, carry-save trees and a
+  Han-Carlson adder), online softmax with an integer reference maximum and a
+  term-side exponent offset, 32 exp2 per cycle, and a 32 x 128 PV array of 56-bit
+  accumulators with a drain register set.
+- Write-back with exactly rounded BF16 division, log-sum-exp, FP64 scratch
+  partials and the partition combiner, behind a write arbiter.
+
+## Measured results
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| top-level tests, CI list | 43 of 54 pass; the 11 others are append tests, listed below | all | `make test` |
+| unit testbenches | 8 of 8 pass | all | `make unit` |
+| numerics of the specification, zero-mean and positive V, 64 jobs each | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
+| split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics` |
+| block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
+| row maximum moving mid-page | 3648 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.375 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.186 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.090 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
+| softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
+
+The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
+cycles, RVALID withheld in 10% of cycles on each port). The decode-batch and
+short-job runs have the append flag set, as the targets require, while the append
+path is not built, so those jobs read every position from memory.
 
 ## Layout
 
 | Path | Contents |
 |---|---|
-| `rtl/` | RTL, one module per file; `rtl/bza.f` lists the shipped design |
+| `rtl/` | RTL, one module per file; `rtl/bza.f` lists the design, `rtl/bza_chk.f` the bound checkers |
 | `rtl/if/` | SystemVerilog interfaces between units |
-| `dv/` | Verilator testbenches, reference model and numerics check |
+| `dv/tb/` | C++ Verilator harness, AXI memory model, software model and top-level tests |
+| `dv/sva/` | AXI and AXI4-Lite protocol checkers bound to the top |
+| `dv/unit/` | unit testbenches |
+| `dv/model/` | transaction-level reference model |
+| `dv/numerics/` | float64 numerics check (NumPy, ml-dtypes) |
+| `dv/mutants/` | mutant table and scripts |
 | `doc/` | specification (`interface.rst`) and design documents |
 | `sw/bza_regs.h` | register and memory-format header for software |
-| `syn/` | synthesis and timing scripts for the OpenROAD flow |
+| `syn/` | unit timing scripts for the OpenROAD flow |
 | `model/` | Murphi models of the append ordering |
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab` and
-`make test`. It needs Verilator 5, slang, Yosys with `read_slang`, g++ and Python 3
-with NumPy and ml-dtypes. `.ci/run` installs what is missing and runs it.
+The test command is `make ci`, which runs `make lint`, `make elab` and `make test`.
+It needs Verilator 5, slang, Yosys with `read_slang`, g++ and Python 3 with NumPy
+and ml-dtypes. `.ci/run` installs what is missing and runs it.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (ROWS 32 and 8) |
-| `make elab` | Yosys elaboration checked for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, reference-model self-tests, numerics check and top-level tests |
+| `make elab` | Yosys elaboration of the ROWS=8 build checked for latches, loops, undriven and multiply driven nets |
+| `make test` | unit testbenches, reference-model self-tests, numerics check, top-level tests, mutants |
+| `make perf` | throughput runs (outside CI) |
 | `make model` | Murphi models of the append ordering (needs rumur, outside CI) |
+| `make timing-lane`, `timing-softmax`, `timing-score` | unit synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 
 ## Known issues
 
-Each line is a missing feature, a failing test or a missed target, with its
-reason.
-
 - The append path and the write tracker are not built. Jobs with the append flag
-  run without writing their tokens.
+  attend over the memory contents of positions L - n to L - 1 without writing the
+  source tokens, and report append-committed 0. Every append test fails and is
+  listed in `dv/tests/cases/known_issues.list`.
+- Completion records of one sequence are not yet held in descriptor order.
+- Sustained read rate of the decode batch is 0.375 tokens per cycle against 0.90,
+  and 0.186 against 0.75 for back-to-back 128-token jobs; jobs do not yet overlap
+  in the fetch path as planned. The 0.90 target also equals the whole port supply
+  that the R-channel stalls leave, before any metadata is read.
+- The score row, the whole compute array and the full design have not been
+  synthesized or timed, and no layout has been run.
+- Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
+  set up yet.
+- `make ci` takes longer than its ten-minute aim, mainly in Yosys elaboration and
+  the two Verilator builds of the top.
