@@ -31,6 +31,9 @@ package bza_fetch_pkg;
   localparam int unsigned BEAT_IDX_W = $clog2(MAX_BURST_BEATS);
   localparam int unsigned META_REQ_W = $clog2(NUM_META_REQ);
   localparam int unsigned META_ORDER_DEPTH = NUM_PORTS * META_SLOTS;
+  // the job queue leaves read-ahead descriptors in the hub until the scheduler takes the job,
+  // so it is held to one port's share of the slots to keep the rest for the walker and Q
+  localparam int unsigned META_DESC_ORDER_DEPTH = META_SLOTS;
   localparam int unsigned RSP_QUEUE_DEPTH = 2;
 
   // issue and merge

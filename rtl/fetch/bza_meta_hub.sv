@@ -306,7 +306,7 @@ module bza_meta_hub
 
     bza_fetch_fifo #(
         .WIDTH($bits(meta_order_t)),
-        .DEPTH(META_ORDER_DEPTH)
+        .DEPTH(r == META_REQ_DESC ? META_DESC_ORDER_DEPTH : META_ORDER_DEPTH)
     ) u_order (
         .clk(clk),
         .rst_n(rst_n),
