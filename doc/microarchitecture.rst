@@ -130,7 +130,10 @@ returns each requester's beats in its own request order, with ``rsp_err`` set on
 every beat of a burst that returned SLVERR or DECERR. A narrow response carries the
 8 bytes in their byte lanes of the 64-byte beat. A request waiting on the write
 tracker is held in the requester's own holding slot in the hub and never blocks
-another requester.
+another requester. The job queue may hold at most four of the hub's sixteen
+response regions, because it reads descriptors far ahead and takes their
+responses only as the scheduler accepts jobs, and would otherwise starve the
+walker and the query loader.
 
 .. list-table:: Metadata requesters
    :header-rows: 1

@@ -209,8 +209,11 @@ void Scoreboard::doorbell(uint16_t prod) {
 void Scoreboard::on_read_address(const ReadBurst &burst) {
   if (keep_read_log) reads.push_back(ReadLog{cycle_, burst.port, burst.id, burst.addr, burst.end()});
 
+  bool shared = false;
+  for (const auto &[lo, hi] : shared_reads)
+    if (burst.addr < hi && burst.end() > lo) shared = true;
   for (auto it = pending_.lower_bound(burst.addr > 128 ? burst.addr - 128 : 0);
-       it != pending_.end() && it->first < burst.end(); ++it) {
+       !shared && it != pending_.end() && it->first < burst.end(); ++it) {
     if (it->second.end <= burst.addr) continue;
     TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") before the append write of job %u "
              "to 0x%" PRIx64 " is acknowledged",

@@ -113,6 +113,8 @@ class Scoreboard : public AxiObserver {
   };
   std::vector<WriteLog> writes;         // write beats, when keep_write_log is set
   bool keep_write_log = false;
+  // reads of these ranges skip the append-order check, for pages that a test shares on purpose
+  std::vector<std::pair<uint64_t, uint64_t>> shared_reads;
 
   void on_read_address(const ReadBurst &burst) override;
   void on_read_beat(const ReadBurst &burst, int beat, uint8_t resp) override;
