@@ -110,7 +110,9 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - high
      - An error or invalid value on the append path's scale read fails the append,
        with the same release and flag.
-     - ``make model``; no top-level test yet
+     - ``append_other_page_scale_slverr_dependent``,
+       ``append_other_page_scale_nan_dependent`` (known issues until the append
+       path is built)
    * - DR11
      - A translation-cache line keeps an old entry of a sequence's block table.
        Software allocates a new page, writes the entry and submits an append. An
@@ -118,7 +120,8 @@ the test or run that covers it. A row whose test does not exist yet says so.
        to another sequence.
      - high
      - A line filled for one job is never used by another job.
-     - walker unit test (table reuse scenario); no top-level test yet
+     - ``table_rewrite_between_jobs``, and the walker unit test's table reuse
+       scenario
    * - DR12
      - J1 and J2 of one sequence both reserve appends and J2's scale read waits on
        J1's scale write. J1 fails on a NaN source and releases without writing the
@@ -127,11 +130,14 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - high
      - A dependency failure fails the job's own append even after reservation,
        and the flag is set before the older job's reservations are released.
-     - ``make model``; no top-level test yet
+     - ``make model``, ``order_flag_before_release``,
+       ``append_reserved_dependent_nan`` (known issues until the append path is
+       built)
    * - DR13
      - With 6 of 8 bursts kept for KV, metadata has 2 per port. A 128-token decode
        job with append needs about 16 metadata reads at 108 cycles mean latency,
        216 cycles per job or 0.59 tokens per cycle against 0.75.
      - high
      - KV is guaranteed 4 bursts per port and the other 4 are shared on demand.
-     - ``perf_short_jobs_n1`` with per-port burst counts
+     - ``perf_short_jobs_n1`` with per-port burst counts, and
+       ``order_kv_priority_metadata``

@@ -7,7 +7,8 @@ work=${MUTANT_WORK:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
 rm -rf "$work"
-mkdir -p "$work"
+mkdir -p "$work/gold"
+(cd "$root" && git archive HEAD rtl) | tar -x -C "$work/gold"
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -27,6 +28,14 @@ run_one() {
     echo -e "$id\ttimeout\t$test"
   elif [ "$status" -ne 0 ]; then
     echo -e "$id\tkilled\t$test"
+  elif [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
+    # a survivor with a proof script is run through eqy against the unmutated tree
+    sed -e "s#@GOLD@#$work/gold#g" -e "s#@GATE@#$copy#g" "$root/dv/mutants/equiv/$id.eqy" > "$copy/$id.eqy"
+    if (cd "$copy" && timeout "$limit" eqy -f "$id.eqy" > eqy.log 2>&1); then
+      echo -e "$id\tequivalent\t$test"
+    else
+      echo -e "$id\tsurvived\t$test"
+    fi
   else
     echo -e "$id\tsurvived\t$test"
   fi
@@ -42,19 +51,34 @@ tail -n +2 "$table" | awk -F'\t' -v units="${MUTANT_UNITS:-}" '
   done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$work/results.tsv"
 
 cat "$work/results.tsv"
+waivers=$root/dv/mutants/waived.tsv
 killed=$(grep -c $'\tkilled\t' "$work/results.tsv")
+equivalent=$(grep -c $'\tequivalent\t' "$work/results.tsv")
 survived=$(grep -c $'\tsurvived\t' "$work/results.tsv")
-other=$(grep -vc $'\tkilled\t\|\tsurvived\t' "$work/results.tsv")
-waived=$(grep -c . "$root/dv/mutants/waived.tsv" 2>/dev/null || echo 0)
-echo "mutants: $killed killed, $survived survived, $other not run (build error, time-out or line gone)"
-unwaived=0
+other=$(grep -vc $'\tkilled\t\|\tsurvived\t\|\tequivalent\t' "$work/results.tsv")
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $other not run (build error, time-out or line gone)"
+failed=0
+waived=0
 while IFS=$'\t' read -r id status _; do
-  if [ "$status" = survived ] && ! grep -q "^$id"$'\t' "$root/dv/mutants/waived.tsv" 2>/dev/null; then
-    unwaived=$((unwaived + 1))
-  fi
-  if [ "$status" = timeout ]; then
-    unwaived=$((unwaived + 1))
-  fi
+  case "$status" in
+    killed | equivalent) ;;
+    survived)
+      if grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
+        waived=$((waived + 1))
+      else
+        echo "mutants: $id survived and is neither waived nor proved equivalent"
+        failed=$((failed + 1))
+      fi
+      ;;
+    *)
+      echo "mutants: $id $status"
+      failed=$((failed + 1))
+      ;;
+  esac
 done < "$work/results.tsv"
-echo "$killed passed, $unwaived failed"
-[ "$unwaived" -eq 0 ]
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: $waived survivors are waived, at most 2 may be"
+  failed=$((failed + waived - 2))
+fi
+echo "$((killed + equivalent + waived)) passed, $failed failed"
+[ "$failed" -eq 0 ]
