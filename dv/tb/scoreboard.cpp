@@ -191,7 +191,7 @@ void Scoreboard::run_model(Job &job) {
   };
   try {
     job.model = bza_model::run_job(read, error, job.cfg, job.desc_bytes, job.index, sequences_);
-    job.model_ran = kModelBuilt;
+    job.model_ran = true;
   } catch (const std::exception &failure) {
     TB_ERROR("reference model failed on job %u: %s", job.index, failure.what());
     return;

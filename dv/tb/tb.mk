@@ -8,19 +8,12 @@ TB_SVA := dv/sva/bza_axil_chk.sv dv/sva/bza_axi_rd_chk.sv dv/sva/bza_axi_wr_chk.
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_SVA) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
-# the reference model is linked once dv/model provides it; sources with a main are its own tools
-ifneq ($(wildcard dv/model/bza_model.h),)
-TB_MODEL_SRCS := $(shell grep -L 'int main' $(wildcard dv/model/*.cpp) /dev/null 2>/dev/null | grep -v /dev/null)
-TB_MODEL_FLAGS := -CFLAGS -DBZA_HAVE_MODEL -CFLAGS -I$(abspath dv/model)
+# the reference model's own tools have a main and are left out
+TB_MODEL_SRCS := $(shell grep -L 'int main' $(wildcard dv/model/*.cpp))
+TB_MODEL_FLAGS := -CFLAGS -I$(abspath dv/model)
 TB_DEPS += $(wildcard dv/model/*.h) $(TB_MODEL_SRCS)
-endif
 
-# rtl/bza.f is kept by the integrator; until it exists the package, interfaces and top are listed here
-ifneq ($(wildcard $(TB_RTL_F)),)
 TB_RTL_ARGS := -f $(TB_RTL_F) -f rtl/bza_chk.f
-else
-TB_RTL_ARGS := rtl/bza_pkg.sv $(sort $(wildcard rtl/if/*.sv)) rtl/bza_top.sv
-endif
 
 TB_VFLAGS := --cc --exe --build --timing --assert -Wall -Wno-fatal --unroll-count 4 \
   --x-assign unique --x-initial unique --trace-fst -O2 -j $(TB_JOBS) --top-module bza_top \

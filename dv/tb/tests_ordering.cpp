@@ -545,14 +545,10 @@ TB_TEST(order_page_shared_other_sequence, 0x5EED060C, 8) {
     }
     return result.status == kOk;
   };
-  if (kModelBuilt) {
-    const bool new_match = matches(false);
-    const bool old_match = matches(true);
-    TB_CHECK(new_match || old_match, "the shared page's reader matches neither the old nor the new line 17");
-    TB_INFO("reader saw the %s line 17", new_match ? "new" : "old");
-  } else {
-    TB_ERROR("the reference model is not built, the shared page's reader is not compared");
-  }
+  const bool new_match = matches(false);
+  const bool old_match = matches(true);
+  TB_CHECK(new_match || old_match, "the shared page's reader matches neither the old nor the new line 17");
+  TB_INFO("reader saw the %s line 17", new_match ? "new" : "old");
   env.finish();
 }
 

@@ -58,17 +58,19 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 43 of 54 pass; the 11 others are append tests, listed below | all | `make test` |
+| top-level tests, CI list | 46 of 70 pass; the 24 others need the append path and are listed as known issues | all | `make test` |
 | unit testbenches | 8 of 8 pass | all | `make unit` |
 | numerics of the specification, zero-mean and positive V, 64 jobs each | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
 | row maximum moving mid-page | 3648 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.375 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.186 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.090 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.777 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.685 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.387 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
+| score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
+| mutants (30 one-line faults) | 25 killed, 3 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port). The decode-batch and
@@ -114,12 +116,14 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   source tokens, and report append-committed 0. Every append test fails and is
   listed in `dv/tests/cases/known_issues.list`.
 - Completion records of one sequence are not yet held in descriptor order.
-- Sustained read rate of the decode batch is 0.375 tokens per cycle against 0.90,
-  and 0.186 against 0.75 for back-to-back 128-token jobs; jobs do not yet overlap
-  in the fetch path as planned. The 0.90 target also equals the whole port supply
-  that the R-channel stalls leave, before any metadata is read.
-- The score row, the whole compute array and the full design have not been
-  synthesized or timed, and no layout has been run.
+- Sustained read rate of the decode batch is 0.777 tokens per cycle against 0.90,
+  and 0.685 against 0.75 for back-to-back 128-token jobs (0.387 with four query
+  tokens). Each partition still waits for its block-table read, then its scale
+  reads, then its KV reads, in series. The 0.90 target also equals the whole port
+  supply that the R-channel stalls leave, before any metadata is read. The decode
+  batch with four query tokens has not been measured since the last fetch change.
+- The whole compute array and the full design have not been synthesized or
+  timed, and no layout has been run.
 - Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
   set up yet.
 - `make ci` takes longer than its ten-minute aim, mainly in Yosys elaboration and
