@@ -8,7 +8,7 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
 rm -rf "$work"
 mkdir -p "$work/gold"
-(cd "$root" && git archive HEAD rtl) | tar -x -C "$work/gold"
+(cd "$root" && git archive HEAD rtl dv/mutants/equiv) | tar -x -C "$work/gold"
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -31,7 +31,7 @@ run_one() {
   elif [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
     # a survivor with a proof script is run through eqy against the unmutated tree
     sed -e "s#@GOLD@#$work/gold#g" -e "s#@GATE@#$copy#g" "$root/dv/mutants/equiv/$id.eqy" > "$copy/$id.eqy"
-    if (cd "$copy" && timeout "$limit" eqy -f "$id.eqy" > eqy.log 2>&1); then
+    if (cd "$copy" && timeout "$limit" eqy -j 4 -f "$id.eqy" > eqy.log 2>&1); then
       echo -e "$id\tequivalent\t$test"
     else
       echo -e "$id\tsurvived\t$test"

@@ -126,5 +126,8 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   timed, and no layout has been run.
 - Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
   set up yet.
+- Mutant M27 (a loop bound one past the last row in the softmax rows) survives
+  simulation and is waived. eqy found a difference in Yosys' model of it that was
+  not investigated.
 - `make ci` takes longer than its ten-minute aim, mainly in Yosys elaboration and
   the two Verilator builds of the top.
