@@ -65,6 +65,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
 | row maximum moving mid-page | 3648 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
 | decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.777 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 4, ROWS=32 build | 0.749 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.685 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.387 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
@@ -116,12 +117,11 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   source tokens, and report append-committed 0. Every append test fails and is
   listed in `dv/tests/cases/known_issues.list`.
 - Completion records of one sequence are not yet held in descriptor order.
-- Sustained read rate of the decode batch is 0.777 tokens per cycle against 0.90,
-  and 0.685 against 0.75 for back-to-back 128-token jobs (0.387 with four query
+- Sustained read rate of the decode batch is 0.777 tokens per cycle against 0.90
+  (0.749 with four query tokens), and 0.685 against 0.75 for back-to-back 128-token jobs (0.387 with four query
   tokens). Each partition still waits for its block-table read, then its scale
   reads, then its KV reads, in series. The 0.90 target also equals the whole port
-  supply that the R-channel stalls leave, before any metadata is read. The decode
-  batch with four query tokens has not been measured since the last fetch change.
+  supply that the R-channel stalls leave, before any metadata is read.
 - The whole compute array and the full design have not been synthesized or
   timed, and no layout has been run.
 - Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
