@@ -58,7 +58,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 46 of 70 pass; the 24 others need the append path and are listed as known issues | all | `make test` |
+| top-level tests, CI list | 46 of 71 pass; the 25 others need the append path and are listed as known issues | all | `make test` |
 | unit testbenches | 8 of 8 pass | all | `make unit` |
 | numerics of the specification, zero-mean and positive V, 64 jobs each | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics` |
@@ -118,8 +118,8 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   listed in `dv/tests/cases/known_issues.list`.
 - Completion records of one sequence are not yet held in descriptor order.
 - Sustained read rate of the decode batch is 0.777 tokens per cycle against 0.90
-  (0.749 with four query tokens), and 0.685 against 0.75 for back-to-back 128-token jobs (0.387 with four query
-  tokens). Each partition still waits for its block-table read, then its scale
+  (0.749 with four query tokens), and 0.685 against 0.75 for back-to-back
+  128-token jobs (0.387 with four query tokens). Each partition still waits for its block-table read, then its scale
   reads, then its KV reads, in series. The 0.90 target also equals the whole port
   supply that the R-channel stalls leave, before any metadata is read.
 - The whole compute array and the full design have not been synthesized or
