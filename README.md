@@ -119,9 +119,10 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
 - Completion records of one sequence are not yet held in descriptor order.
 - Sustained read rate of the decode batch is 0.777 tokens per cycle against 0.90
   (0.749 with four query tokens), and 0.685 against 0.75 for back-to-back
-  128-token jobs (0.387 with four query tokens). Each partition still waits for its block-table read, then its scale
-  reads, then its KV reads, in series. The 0.90 target also equals the whole port
-  supply that the R-channel stalls leave, before any metadata is read.
+  128-token jobs (0.387 with four query tokens). Each partition still waits for
+  its block-table read, then its scale reads, then its KV reads, in series. The
+  0.90 target also equals the whole port supply that the R-channel stalls leave,
+  before any metadata is read.
 - The whole compute array and the full design have not been synthesized or
   timed, and no layout has been run.
 - Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
@@ -129,5 +130,8 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
 - Mutant M27 (a loop bound one past the last row in the softmax rows) survives
   simulation and is waived. eqy found a difference in Yosys' model of it that was
   not investigated.
-- `make ci` takes longer than its ten-minute aim, mainly in Yosys elaboration and
-  the two Verilator builds of the top.
+- `make ci` takes longer than its ten-minute aim, mainly in the unit and top-level
+  Verilator builds, Yosys elaboration and the mutants.
+- The partition combiner assumes that a started job's partitions reach it back to
+  back, which the scheduler guarantees, and the write-back unit retires partitions
+  in order, so a long combine delays later retirements.
