@@ -125,6 +125,9 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   before any metadata is read.
 - The whole compute array and the full design have not been synthesized or
   timed, and no layout has been run.
+- The NumPy float64 check runs over the reference model's outputs. The block's
+  outputs are compared byte for byte with the model and with a C++ float64
+  attention, but are not yet written as cases for the NumPy script.
 - Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
   set up yet.
 - Mutant M27 (a loop bound one past the last row in the softmax rows) survives
