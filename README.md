@@ -133,8 +133,9 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
 - Mutant M27 (a loop bound one past the last row in the softmax rows) survives
   simulation and is waived. eqy found a difference in Yosys' model of it that was
   not investigated.
-- `make ci` takes longer than its ten-minute aim, mainly in the unit and top-level
-  Verilator builds, Yosys elaboration and the mutants.
+- `make ci` takes about 31 minutes on 8 cores (`.ci/run` on a clean clone), past
+  its ten-minute aim, mainly in the unit and top-level Verilator builds, Yosys
+  elaboration and the mutants.
 - The partition combiner assumes that a started job's partitions reach it back to
   back, which the scheduler guarantees, and the write-back unit retires partitions
   in order, so a long combine delays later retirements.
