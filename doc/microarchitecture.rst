@@ -155,10 +155,14 @@ walker and the query loader.
      - Q rows
    * - 4
      - append path
-     - source tokens
+     - block-table entries of the appended positions, and source tokens
    * - 5
      - partition combiner
      - scratch partials
+   * - 6
+     - append path
+     - scale pairs of pages that the job appends into but did not open (narrow,
+       checked)
 
 Writes
 ------
@@ -167,3 +171,74 @@ Every writer owns one ``bza_axi_wr_if`` into the write arbiter in the write-back
 unit and uses its own fixed AWID (``WID_RESULT``, ``WID_COMPLETION``,
 ``WID_APPEND``). The arbiter grants whole bursts, keeps W beats in AW order and
 returns each B response to the writer with that ID.
+
+Append path and write tracker
+-----------------------------
+
+The append path (``rtl/append/``) takes the first partition of every job with
+``append`` set from the scheduler on ``part_append``, in the cycle in which the
+partition is issued on the other three channels. The scheduler issues such a
+partition only while ``part_append.ready`` is high and ignores that ready for other
+partitions. The scheduler runs with ``RESERVE_AT_ISSUE`` clear, so the next job of
+the sequence waits for ``append_reserved`` or ``append_failed``.
+
+For each job the append path reads the block-table entries of positions L - n to
+L - 1 and the source tokens through requester 4, which is never checked. From the
+entries it reserves one tracker range per K page and per V page that it writes,
+and the scale pair of the page that it opens, if any, one range per handshake on
+``bza_rsv_if``. It then reports ``append_reserved``. A token that falls in a page
+that the job did not open needs that page's scale pair, read through requester 6
+with ``req_check`` set, so the read waits for an older job's scale write. The
+append path writes K lines, V lines and the scale pair through
+``WRITER_APPEND``, checks every write on the tracker's write check port before its address
+is sent, and frees an entry when the last B response of its range
+returns. It reports its own faults on ``err[ERR_SRC_APPEND]``, pulses
+``append_start`` when it takes a job and ``append_done`` (committed flag and
+saturation count) when the append can no longer write.
+
+A failed append pulses ``append_failed`` to the scheduler and the job queue. The
+job queue sets, within ``DEP_MARK_LATENCY`` cycles, the ``job_kill`` and
+``job_dep`` bits of every younger job of the sequence whose record is not
+committed, and gives each the status DEPENDENCY unless it already has one. The
+append path releases the failed append's entries no earlier than
+``DEP_MARK_LATENCY`` + 1 cycles after the pulse, so no younger read passes. A
+kill with ``job_dep`` set fails a reserved append, while any other kill after
+reservation leaves the append to finish.
+
+The job queue writes the record of a job that had ``append_start`` only after its
+``append_done`` and its ``job_end``, and writes the records of one sequence in
+descriptor order.
+
+Tracker checks
+~~~~~~~~~~~~~~
+
+The tracker (``bza_tracker``) holds ``TRACK_ENTRIES`` address ranges, each with the
+job that reserved it and its reservation order. Every check port
+(``bza_track_if``) gives a job and the first and last byte of the access, and
+``hold`` is a combinational function of these and the tracker's registers:
+
+* a read check holds when the range overlaps an entry of another job;
+* the write check holds when the range overlaps an entry of another job that was
+  reserved before an entry of the checking job.
+
+A read enters a port queue only in a cycle in which its check is valid and not
+held. A free or release in cycle t is seen by checks from cycle t + 1. Read check
+ports 0 to ``NUM_META_REQ`` - 1 belong to the metadata requesters' holding slots
+in the hub (valid only when ``req_check`` is set), and port ``TRACK_CHECK_KV`` to
+the KV burst issue. A read by a job of a line that another job reserved is either
+a younger job's read, which must wait, or a software error with undefined data, so
+the read check needs no job age.
+
+Bypass
+~~~~~~
+
+For a job with ``append`` set, the walker sends positions L - n to L - 1 as block
+records with ``bypass`` set: one record per page segment of a partition, with
+``pos``, ``offset`` and ``tokens`` filled and no addresses or scales. The walker
+reads no table entry or scale pair for them. The KV burst issue sends no burst for
+a bypass record. The token merge takes the token at position j from
+``bza_bypass_if`` with ``k_index`` = j - (L - n) once ``k_ready`` is high, with the
+K and V scales given there, and drives ``v_data`` for ``v_job`` and ``v_index`` at
+that token's V pull. The append path keeps a job's bypass data unchanged from
+``k_ready`` until the job's ``job_end``, in ``BYPASS_JOBS`` slots. A killed job's
+kill token replaces its bypass tokens as it does memory tokens.

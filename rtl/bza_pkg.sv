@@ -87,7 +87,19 @@ package bza_pkg;
   localparam int unsigned META_REQ_QUERY = 3;
   localparam int unsigned META_REQ_SOURCE = 4;
   localparam int unsigned META_REQ_SCRATCH = 5;
-  localparam int unsigned NUM_META_REQ = 6;
+  localparam int unsigned META_REQ_APPEND_SCALE = 6;
+  localparam int unsigned NUM_META_REQ = 7;
+
+  // pending-write tracker
+  localparam int unsigned TRACK_ENTRIES = 16;
+  localparam int unsigned TRACK_W = $clog2(TRACK_ENTRIES);
+  localparam int unsigned TRACK_CHECK_KV = NUM_META_REQ;
+  localparam int unsigned NUM_READ_CHECKS = NUM_META_REQ + 1;
+
+  // append path
+  localparam int unsigned BYPASS_JOBS = 4;
+  localparam int unsigned APPEND_IDX_W = $clog2(MAX_QTOK);
+  localparam int unsigned DEP_MARK_LATENCY = 2;
 
   // error reporters into the job queue
   localparam int unsigned ERR_SRC_WALK = 0;
@@ -254,6 +266,7 @@ package bza_pkg;
     logic [FP32_W-1:0]  v_scale;
     logic [LEN_W-1:0]   mask_base;
     logic [QTOK_W-1:0]  qtok;
+    logic               bypass;
     logic               last;
     logic               fault;
   } block_t;

@@ -223,6 +223,13 @@ module bza_top
   assign meta[META_REQ_SOURCE].req_job = '0;
   assign meta[META_REQ_SOURCE].req_check = 1'b0;
   assign meta[META_REQ_SOURCE].rsp_ready = 1'b1;
+  assign meta[META_REQ_APPEND_SCALE].req_valid = 1'b0;
+  assign meta[META_REQ_APPEND_SCALE].req_addr = '0;
+  assign meta[META_REQ_APPEND_SCALE].req_beats_m1 = '0;
+  assign meta[META_REQ_APPEND_SCALE].req_narrow = 1'b0;
+  assign meta[META_REQ_APPEND_SCALE].req_job = '0;
+  assign meta[META_REQ_APPEND_SCALE].req_check = 1'b0;
+  assign meta[META_REQ_APPEND_SCALE].rsp_ready = 1'b1;
   assign writer[WRITER_APPEND].awid = WID_APPEND;
   assign writer[WRITER_APPEND].awaddr = '0;
   assign writer[WRITER_APPEND].awlen = '0;

@@ -234,6 +234,7 @@ module bza_walk_out
       blocks.block.qtok <= slot_qtok[head_slot];
       blocks.block.last <= head.last || !deliver;
       blocks.block.fault <= !deliver;
+      blocks.block.bypass <= 1'b0;
       if (deliver) begin
         blocks.block.k_addr <= head.k_addr;
         blocks.block.v_addr <= {
