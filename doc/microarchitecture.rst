@@ -222,7 +222,9 @@ job that reserved it and its reservation order. Every check port
   reserved before an entry of the checking job.
 
 A read enters a port queue only in a cycle in which its check is valid and not
-held. A free or release in cycle t is seen by checks from cycle t + 1. Read check
+held. A free or release in cycle t is seen by checks from cycle t + 1. A release
+acts only on entries reserved before its cycle, so a reservation made in the cycle
+of a release of its own job is kept. Read check
 ports 0 to ``NUM_META_REQ`` - 1 belong to the metadata requesters' holding slots
 in the hub (valid only when ``req_check`` is set), and port ``TRACK_CHECK_KV`` to
 the KV burst issue. A read by a job of a line that another job reserved is either
