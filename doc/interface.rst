@@ -414,8 +414,9 @@ Each job ends with exactly one 16-byte completion record, written to
 ``CPL_BASE + 16 * (CPL_PROD mod 2^CPL_SIZE)``. ``CPL_PROD`` advances when the
 record's write response returns. Records of one sequence are written in
 descriptor order, after every older record of the sequence. Records of different
-sequences are independent, so the ring as a whole is not in descriptor order. A record is written only while
-``(CPL_PROD - CPL_CONS) mod 2^16`` is below the ring size; while the ring is full,
+sequences are independent, so the ring as a whole is not in descriptor order. A
+record is written only while ``(CPL_PROD - CPL_CONS) mod 2^16`` is below the ring
+size; while the ring is full,
 ended jobs wait in the job table and no record is lost. A record whose write
 returns an error is not retried: ``CPL_PROD`` still advances, and
 ``IRQ_STATUS.RING_ERROR`` is set.
