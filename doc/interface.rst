@@ -572,13 +572,14 @@ Completion record
      - a source element to append is infinite or NaN
    * - 0x08
      - DEPENDENCY
-     - an earlier append of the same sequence failed; no KV data was read
+     - an earlier append of the same sequence failed (see Appends)
    * - 0x09
      - ABORTED
      - aborted by software
 
-A job records the first error that it meets. DESC_INVALID and DEPENDENCY are found
-before any other access of the job. When a job meets several other errors, which
+A job records the first error that it meets. DESC_INVALID, and DEPENDENCY of a job
+that starts while its sequence's append-failed flag is set, are found before any
+other access of the job. When a job meets several other errors, which
 of them is reported depends on timing and is not defined. The output and
 log-sum-exp of a job whose status is not OK are undefined, and may be partly
 written.
@@ -680,8 +681,10 @@ DEPENDENCY end. An append write that returns an error fails it too (WRITE_ERROR)
 with the writes already issued left as they are. When an append fails, the
 append-failed flag of its sequence is set, and every younger job of the sequence
 is marked failed, before any tracker reservation of the failed append is released.
-A marked job drops its held reads and unsent writes, its own append fails, and it
-ends with DEPENDENCY. While the flag is set, every job of the sequence that is
+A marked job issues no further read, drops its held reads and unsent writes, its
+own append fails, and it ends with DEPENDENCY. Reads that it issued before the mark
+stand, so a marked job may have read KV data, but never a range that the failed
+append reserved. While the flag is set, every job of the sequence that is
 younger than the failed append, including jobs that are still waiting, ends with
 DEPENDENCY without reading KV data. Older jobs of the sequence are not affected.
 ``SEQ_CLEAR`` clears the flag.
