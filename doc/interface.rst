@@ -676,8 +676,9 @@ An append fails, before any of its writes is issued, when a source element is
 infinite or NaN (SOURCE_INVALID), when a source read returns an error
 (READ_ERROR), or when the scale pair of a page that it did not open is not valid
 (SCALE_FAULT) or its read returns an error (READ_ERROR). It also fails when its
-job fails for any other reason before the append's writes are issued, including a
-DEPENDENCY end. An append write that returns an error fails it too (WRITE_ERROR),
+job fails for any other reason before the append has reserved its tracker entries,
+and when the job is marked by an older failed append (DEPENDENCY) before its last
+write is issued. An append write that returns an error fails it too (WRITE_ERROR),
 with the writes already issued left as they are. When an append fails, the
 append-failed flag of its sequence is set, and every younger job of the sequence
 is marked failed, before any tracker reservation of the failed append is released.
