@@ -5,7 +5,7 @@ The architecture was checked before design work by working concrete cases throug
 it: operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets recomputed. Each row below is a fault that was
 shown with a failing case, the fix now in the design or the reason for none, and
-the test or run that covers it. A row whose test does not exist yet says so.
+the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -35,9 +35,10 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - Q kept exact, at least 32-bit significands through score, factors, exp2,
        p and p times the V scale, s - M with 32 fraction bits, 56-bit
        accumulators, FP64 partials.
-     - ``make numerics`` (zero-mean and positive V, split against unsplit), and
-       every top-level job test, which compares outputs byte for byte with the
-       reference model and with float64 attention
+     - ``make numerics`` (zero-mean and positive V, split against unsplit, on the
+       reference model), ``numerics_zero_mean`` and ``numerics_positive`` (the
+       block's own outputs against float64 attention), and every top-level job
+       test, which compares outputs byte for byte with the reference model
    * - DR3
      - 128-token decode jobs with every Q read on one port: that port carries 160
        beats per job, 0.714 tokens per cycle against 0.75. Scale reads pinned to
@@ -65,8 +66,7 @@ the test or run that covers it. A row whose test does not exist yet says so.
        software clears it. A reserved append is not cancelled by abort.
      - ``append_source_slverr_dependent``, ``append_write_slverr_dependent``,
        ``append_abort_before_reservation_dependent`` and
-       ``append_abort_after_reservation_dependent`` (known issues until the append
-       path is built)
+       ``append_abort_after_reservation_dependent``
    * - DR6
      - A V burst of the last block returns SLVERR on beat 31 after the siblings
        finished. The end-of-partition token is discarded, the PV array is never
@@ -83,8 +83,7 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - The scale is floored to 2^-126, and a non-finite source value fails the
        append before any write.
      - ``append_zero_first_token``, ``append_tiny_first_token``,
-       ``append_nan_source``, ``append_inf_source`` (known issues until the append
-       path is built)
+       ``append_nan_source``, ``append_inf_source``
    * - DR8
      - A later job's scale read, held at the head of a port's metadata queue behind
        an earlier job's scale write, blocks the earlier job's source read on the
@@ -93,15 +92,14 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - Reads are checked before they enter a port queue, a held read waits in its
        requester's holding slot, source reads are never held, and a job takes its
        own writes by bypass.
-     - ``make model``, and ``append_same_seq_h2_draft4_max_latency`` (known issue
-       until the append path is built)
+     - ``make model``, and ``append_same_seq_h2_draft4_max_latency``
    * - DR9
      - With one tracker entry per 64-byte line, a four-token append that opens a
        page needs 17 entries and a split partial 132.
      - medium
      - Tracker entries are address ranges.
-     - ``append_four_concurrent_cross_page`` (known issue until the append path is
-       built); the tracker proof is not written yet
+     - ``append_four_concurrent_cross_page``, the tracker unit testbench, and the
+       tracker proof of ``make formal`` (four entries)
    * - DR10
      - An append to a page that it did not open reserves, releases the next job,
        and then its scale read returns SLVERR or NaN. None of the listed failures
@@ -111,8 +109,7 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - An error or invalid value on the append path's scale read fails the append,
        with the same release and flag.
      - ``append_other_page_scale_slverr_dependent``,
-       ``append_other_page_scale_nan_dependent`` (known issues until the append
-       path is built)
+       ``append_other_page_scale_nan_dependent``
    * - DR11
      - A translation-cache line keeps an old entry of a sequence's block table.
        Software allocates a new page, writes the entry and submits an append. An
@@ -131,8 +128,7 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - A dependency failure fails the job's own append even after reservation,
        and the flag is set before the older job's reservations are released.
      - ``make model``, ``order_flag_before_release``,
-       ``append_reserved_dependent_nan`` (known issues until the append path is
-       built)
+       ``append_reserved_dependent_nan``
    * - DR13
      - With 6 of 8 bursts kept for KV, metadata has 2 per port. A 128-token decode
        job with append needs about 16 metadata reads at 108 cycles mean latency,
@@ -141,3 +137,50 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - KV is guaranteed 4 bursts per port and the other 4 are shared on demand.
      - ``perf_short_jobs_n1`` with per-port burst counts, and
        ``order_kv_priority_metadata``
+
+The append path was integrated after the rows above were settled. The top-level
+tests then showed the faults below, which were fixed in the specification or the
+design before the append path was released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR14
+     - Append jobs A, B and C of one sequence wait behind eight long jobs, and B is
+       aborted while its descriptor is still in the job queue. The job queue ends
+       B itself, so the sequence's flag is never set and C reads lines that B's
+       append never wrote.
+     - high
+     - A killed append job with a valid descriptor goes on to the scheduler, which
+       drops it and sets the flag.
+     - ``order_abort_held_younger``,
+       ``append_abort_before_reservation_dependent``, front unit testbench
+   * - DR15
+     - In the same case, the flag set by B's drop also ended A, which is older
+       than B and was still waiting.
+     - high
+     - A flag set by a dropped append applies only to later jobs of the sequence.
+     - ``order_abort_held_younger``, scheduler unit testbench
+   * - DR16
+     - A job is marked by an older failed append while its walker's scale-pair
+       read waits in the read hub behind the failed append's reservation. The
+       release lets the read go out, so the marked job reads a pair that was never
+       written.
+     - high
+     - The read hub answers a held request of a killed job with error beats and
+       never issues it.
+     - ``order_flag_before_release``, fetch unit testbench
+   * - DR17
+     - The specification said that a job ending with DEPENDENCY read no KV data,
+       but a job released after an older append reserved may read its other lines
+       before that append's write fails.
+     - medium
+     - The specification now says that reads made before the mark stand, and that
+       a marked job never reads a range that the failed append reserved.
+     - ``order_dependency_after_commit``, ``order_range_write_in_flight``
