@@ -13,7 +13,9 @@ module bza_fetch
     bza_retire_if.source retire,
     bza_err_if.source err,
     input logic [NUM_JOBS-1:0] job_kill,
-    output logic [NUM_PORTS-1:0] kv_beat
+    output logic [NUM_PORTS-1:0] kv_beat,
+    bza_track_if.client track[NUM_READ_CHECKS],
+    bza_bypass_if.merge bypass
 );
 
   // port side
@@ -59,15 +61,19 @@ module bza_fetch
   logic [BEAT_IDX_W-1:0] req_beats_m1[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] req_narrow;
   logic [NUM_META_REQ-1:0] req_check;
-  // the job of a read is for the write tracker, which is not connected yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [JOB_W-1:0] req_job[NUM_META_REQ];
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_META_REQ-1:0] rsp_valid;
   logic [NUM_META_REQ-1:0] rsp_ready;
   logic [AXI_DATA_W-1:0] rsp_data[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] rsp_last;
   logic [NUM_META_REQ-1:0] rsp_err;
+
+  // tracker checks
+  logic [NUM_META_REQ-1:0] check_valid;
+  logic [JOB_W-1:0] check_job[NUM_META_REQ];
+  logic [ADDR_W-1:0] check_first[NUM_META_REQ];
+  logic [ADDR_W-1:0] check_last[NUM_META_REQ];
+  logic [NUM_META_REQ-1:0] check_hold;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     bza_rdport u_rdport (
@@ -126,6 +132,11 @@ module bza_fetch
       .ar_valid(kv_ar_valid),
       .ar_ready(kv_ar_ready),
       .ar(kv_ar),
+      .track_valid(track[TRACK_CHECK_KV].valid),
+      .track_job(track[TRACK_CHECK_KV].job),
+      .track_first(track[TRACK_CHECK_KV].first),
+      .track_last(track[TRACK_CHECK_KV].last),
+      .track_hold(track[TRACK_CHECK_KV].hold),
       .blk_valid(blk_valid),
       .blk(blk),
       .blk_pop(blk_pop),
@@ -154,6 +165,7 @@ module bza_fetch
       .drain_free(drain_free),
       .part_end(part_end),
       .part_end_fslot(part_end_fslot),
+      .bypass(bypass),
       .kv(kv)
   );
 
@@ -171,9 +183,13 @@ module bza_fetch
     assign meta[r].rsp_data = rsp_data[r];
     assign meta[r].rsp_last = rsp_last[r];
     assign meta[r].rsp_err = rsp_err[r];
+    assign track[r].valid = check_valid[r];
+    assign track[r].job = check_job[r];
+    assign track[r].first = check_first[r];
+    assign track[r].last = check_last[r];
+    assign check_hold[r] = track[r].hold;
   end
 
-  // the write tracker will drive hold; until then no read waits
   bza_meta_hub u_hub (
       .clk(clk),
       .rst_n(rst_n),
@@ -183,7 +199,12 @@ module bza_fetch
       .req_beats_m1(req_beats_m1),
       .req_narrow(req_narrow),
       .req_check(req_check),
-      .hold('0),
+      .req_job(req_job),
+      .check_valid(check_valid),
+      .check_job(check_job),
+      .check_first(check_first),
+      .check_last(check_last),
+      .hold(check_hold),
       .rsp_valid(rsp_valid),
       .rsp_ready(rsp_ready),
       .rsp_data(rsp_data),

@@ -74,6 +74,7 @@ package bza_fetch_pkg;
     logic [FP32_W-1:0]    k_scale;
     logic [FP32_W-1:0]    v_scale;
     logic                 last;
+    logic                 bypass;
     logic                 issued;
     logic [PAIR_W-1:0]    pair;
     logic [KV_SLOT_W-1:0] slot;
@@ -81,9 +82,12 @@ package bza_fetch_pkg;
 
   // token awaiting its V pull
   typedef struct packed {
-    logic [PAIR_W-1:0]      pair;
-    logic [KV_SLOT_W-1:0]   slot;
-    logic [TOKEN_IDX_W-1:0] token;
+    logic                    bypass;
+    logic [JOB_W-1:0]        job;
+    logic [APPEND_IDX_W-1:0] index;
+    logic [PAIR_W-1:0]       pair;
+    logic [KV_SLOT_W-1:0]    slot;
+    logic [TOKEN_IDX_W-1:0]  token;
   } pull_t;
 
   // metadata burst in a requester's response order

@@ -18,6 +18,11 @@ module bza_kv_issue
     output logic [NUM_PORTS-1:0] ar_valid,
     input logic [NUM_PORTS-1:0] ar_ready,
     output ar_req_t ar[NUM_PORTS],
+    output logic track_valid,
+    output logic [JOB_W-1:0] track_job,
+    output logic [ADDR_W-1:0] track_first,
+    output logic [ADDR_W-1:0] track_last,
+    input logic track_hold,
     output logic blk_valid,
     output kv_block_t blk,
     input logic blk_pop,
@@ -34,10 +39,24 @@ module bza_kv_issue
   /* verilator lint_on UNUSEDSIGNAL */
   logic pair_q;
   logic discard;
+  logic skip;
   logic room;
   logic accept;
   logic issue;
   logic [AXI_LEN_W-1:0] burst_len;
+  logic [PAGE_SHIFT-1:0] span_end;
+
+  // V burst of the accepted block, waiting for its own check
+  logic v_wait_q;
+  logic v_push;
+  logic v_dead;
+  logic [JOB_W-1:0] v_job_q;
+  logic [FSLOT_W-1:0] v_fslot_q;
+  logic [PAIR_W-1:0] v_pair_q;
+  logic [KV_SLOT_W-1:0] v_slot_q;
+  logic [ADDR_W-1:0] v_addr_q;
+  logic [ADDR_W-1:0] v_last_q;
+  logic [AXI_LEN_W-1:0] v_len_q;
   kv_block_t blk_push;
   logic blk_empty;
   logic blk_full;
@@ -80,12 +99,47 @@ module bza_kv_issue
   // intake
   assign in = blocks.block;
   assign discard = in.fault || job_kill[in.job] || poisoned_q[in.fslot];
+  assign skip = discard || in.bypass;
   assign room = can_alloc[{pair_q, 1'b0}] && can_alloc[{pair_q, 1'b1}]
       && !arq_full[{pair_q, 1'b0}] && !arq_full[{pair_q, 1'b1}];
-  assign blocks.ready = !blk_full && (discard || room);
+  assign blocks.ready = !blk_full && (skip || (!v_wait_q && room && !track_hold));
   assign accept = blocks.valid && blocks.ready;
-  assign issue = accept && !discard;
+  assign issue = accept && !skip;
   assign burst_len = AXI_LEN_W'({in.tokens, 1'b0} - 1'b1);
+  assign span_end = PAGE_SHIFT'({5'(in.offset) + in.tokens, 7'b0} - 1'b1);
+
+  // The tracker has one KV check port, so K is checked and queued with the block and V in a
+  // later cycle. Both reorder slots are taken with K to keep the two rings in step.
+  assign track_valid = v_wait_q ? !v_dead : blocks.valid && !skip;
+  assign track_job = v_wait_q ? v_job_q : in.job;
+  assign track_first = v_wait_q ? v_addr_q : in.k_addr;
+  assign track_last = v_wait_q ? v_last_q : {in.k_addr[ADDR_W-1:PAGE_SHIFT], span_end};
+
+  // a V burst of a poisoned partition skips its check, because it is dropped unsent
+  assign v_dead = poisoned_q[v_fslot_q];
+  assign v_push = v_wait_q && (v_dead || !track_hold);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v_wait_q <= 1'b0;
+    end else if (issue) begin
+      v_wait_q <= 1'b1;
+    end else if (v_push) begin
+      v_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      v_job_q   <= in.job;
+      v_fslot_q <= in.fslot;
+      v_pair_q  <= pair_q;
+      v_slot_q  <= alloc_slot[{pair_q, 1'b1}];
+      v_addr_q  <= in.v_addr;
+      v_last_q  <= {in.v_addr[ADDR_W-1:PAGE_SHIFT], span_end};
+      v_len_q   <= burst_len;
+    end
+  end
 
   // the stripe counter advances on every record, so K of block b goes to port 2(b mod 2)
   always_ff @(posedge clk) begin
@@ -106,7 +160,8 @@ module bza_kv_issue
     blk_push.k_scale = in.k_scale;
     blk_push.v_scale = in.v_scale;
     blk_push.last = in.last;
-    blk_push.issued = !discard;
+    blk_push.bypass = in.bypass;
+    blk_push.issued = !skip;
     blk_push.pair = pair_q;
     blk_push.slot = alloc_slot[{pair_q, 1'b0}];
   end
@@ -132,12 +187,20 @@ module bza_kv_issue
     localparam bit IS_V = (p % 2) == 1;
 
     assign alloc[p] = issue && pair_q == PAIR_W'(p / 2);
-    assign arq_push[p] = alloc[p];
-    assign arq_in[p].ar.id = AXI_ID_W'(alloc_slot[p]);
-    assign arq_in[p].ar.addr = IS_V ? in.v_addr : in.k_addr;
-    assign arq_in[p].ar.len = burst_len;
+    if (IS_V) begin : g_v
+      assign arq_push[p] = v_push && v_pair_q == PAIR_W'(p / 2);
+      assign arq_in[p].ar.id = AXI_ID_W'(v_slot_q);
+      assign arq_in[p].ar.addr = v_addr_q;
+      assign arq_in[p].ar.len = v_len_q;
+      assign arq_in[p].fslot = v_fslot_q;
+    end else begin : g_k
+      assign arq_push[p] = alloc[p];
+      assign arq_in[p].ar.id = AXI_ID_W'(alloc_slot[p]);
+      assign arq_in[p].ar.addr = in.k_addr;
+      assign arq_in[p].ar.len = burst_len;
+      assign arq_in[p].fslot = in.fslot;
+    end
     assign arq_in[p].ar.size = SIZE_BEAT;
-    assign arq_in[p].fslot = in.fslot;
 
     bza_fetch_fifo #(
         .WIDTH($bits(kv_ar_t)),
@@ -163,7 +226,7 @@ module bza_kv_issue
     always_ff @(posedge clk) begin
       if (alloc[p]) begin
         slot_fslot_q[p][alloc_slot[p]] <= in.fslot;
-        slot_addr_q[p][alloc_slot[p]]  <= arq_in[p].ar.addr;
+        slot_addr_q[p][alloc_slot[p]]  <= IS_V ? in.v_addr : in.k_addr;
       end
     end
   end

@@ -19,6 +19,7 @@ module bza_kv_merge
     input logic drain_free,
     output logic part_end,
     output logic [FSLOT_W-1:0] part_end_fslot,
+    bza_bypass_if.merge bypass,
     bza_kv_if.source kv
 );
 
@@ -32,6 +33,7 @@ module bza_kv_merge
   logic [PORT_W-1:0] k_port;
   logic [PORT_W-1:0] v_port;
   logic [BEAT_COUNT_W-1:0] need;
+  logic [APPEND_IDX_W-1:0] append_index;
   logic present;
   logic final_token;
   logic part_final;
@@ -55,10 +57,14 @@ module bza_kv_merge
   logic s1_valid_q;
   token_t s1_tok_q;
   logic [PAIR_W-1:0] s1_pair_q;
+  logic s1_bypass_q;
+  logic [TOKEN_BITS-1:0] s1_bypass_data_q;
   logic tok_valid_q;
   token_t tok_q;
   logic [TOKEN_BITS-1:0] k_data_q;
   logic [PAIR_W-1:0] v_pair_q;
+  logic v_bypass_q;
+  logic [TOKEN_BITS-1:0] v_bypass_data_q;
   logic [TOKEN_BITS-1:0] v_stage_q[V_STAGES];
   logic part_end_q;
   logic [FSLOT_W-1:0] part_end_fslot_q;
@@ -67,7 +73,14 @@ module bza_kv_merge
   assign k_port = {blk.pair, 1'b0};
   assign v_port = {blk.pair, 1'b1};
   assign need = {1'b0, token_q, 1'b0} + BEAT_COUNT_W'(2);
-  assign present = beats[k_port][blk.slot] >= need && beats[v_port][blk.slot] >= need;
+  assign present = blk.bypass ? bypass.k_ready
+      : beats[k_port][blk.slot] >= need && beats[v_port][blk.slot] >= need;
+
+  // appended tokens come from the bypass buffer, indexed from L - n
+  assign append_index = APPEND_IDX_W'(blk.pos[APPEND_IDX_W-1:0] + APPEND_IDX_W'(token_q)
+      - blk.mask_base[APPEND_IDX_W-1:0]);
+  assign bypass.k_job = blk.job;
+  assign bypass.k_index = append_index;
   assign final_token = {1'b0, token_q} == blk.tokens - 1'b1;
   assign part_final = blk.last && final_token;
   assign dead = poisoned[blk.fslot];
@@ -118,8 +131,8 @@ module bza_kv_merge
     tok_next.pos = blk.pos + POS_W'(token_q);
     tok_next.mask_base = blk.mask_base;
     tok_next.qtok = blk.qtok;
-    tok_next.k_scale = blk.k_scale;
-    tok_next.v_scale = blk.v_scale;
+    tok_next.k_scale = blk.bypass ? bypass.k_scale : blk.k_scale;
+    tok_next.v_scale = blk.bypass ? bypass.v_scale : blk.v_scale;
     tok_next.first = !started_q;
     tok_next.last = part_final || kill_send;
     tok_next.kill = kill_send;
@@ -129,6 +142,9 @@ module bza_kv_merge
   assign release_slot = blk.slot;
 
   // tokens awaiting their V pull
+  assign pull_in.bypass = blk.bypass;
+  assign pull_in.job = blk.job;
+  assign pull_in.index = append_index;
   assign pull_in.pair = blk.pair;
   assign pull_in.slot = blk.slot;
   assign pull_in.token = token_q;
@@ -160,9 +176,10 @@ module bza_kv_merge
       for (int q = 0; q < PORT_PAIRS; q++) begin
         for (int s = 0; s < REORDER_SLOTS; s++) begin
           owed_q[q][s] <= owed_q[q][s]
-              + OWED_W'(send && blk.pair == PAIR_W'(q) && blk.slot == KV_SLOT_W'(s))
+              + OWED_W'(send && !blk.bypass && blk.pair == PAIR_W'(q)
+                        && blk.slot == KV_SLOT_W'(s))
               - OWED_W'(pull && pull_head.pair == PAIR_W'(q)
-                        && pull_head.slot == KV_SLOT_W'(s));
+                        && !pull_head.bypass && pull_head.slot == KV_SLOT_W'(s));
         end
       end
     end
@@ -172,13 +189,13 @@ module bza_kv_merge
     assign release_valid[p] = blk_pop && blk.issued && blk.pair == PAIR_W'(p / 2);
     if (p % 2 == 0) begin : g_k
       assign busy[p]   = '0;
-      assign rd_en[p]  = send && k_port == PORT_W'(p);
+      assign rd_en[p]  = send && !blk.bypass && k_port == PORT_W'(p);
       assign rd_row[p] = {blk.slot, token_q};
     end else begin : g_v
       for (genvar s = 0; s < REORDER_SLOTS; s++) begin : g_slot
         assign busy[p][s] = owed_q[p/2][s] != '0;
       end
-      assign rd_en[p]  = pull && pull_head.pair == PAIR_W'(p / 2);
+      assign rd_en[p]  = pull && !pull_head.bypass && pull_head.pair == PAIR_W'(p / 2);
       assign rd_row[p] = {pull_head.slot, pull_head.token};
     end
   end
@@ -196,12 +213,14 @@ module bza_kv_merge
 
   always_ff @(posedge clk) begin
     if (send || kill_send) begin
-      s1_tok_q  <= tok_next;
+      s1_tok_q <= tok_next;
       s1_pair_q <= blk.pair;
+      s1_bypass_q <= blk.bypass;
+      s1_bypass_data_q <= bypass.k_data;
     end
     if (s1_valid_q) begin
       tok_q <= s1_tok_q;
-      k_data_q <= rd_data[{s1_pair_q, 1'b0}];
+      k_data_q <= s1_bypass_q ? s1_bypass_data_q : rd_data[{s1_pair_q, 1'b0}];
     end
   end
 
@@ -210,11 +229,16 @@ module bza_kv_merge
   assign kv.k_data = k_data_q;
 
   // V output, V_PULL_LATENCY cycles after the pull
+  assign bypass.v_job = pull_head.job;
+  assign bypass.v_index = pull_head.index;
+
   always_ff @(posedge clk) begin
     if (pull) begin
       v_pair_q <= pull_head.pair;
+      v_bypass_q <= pull_head.bypass;
+      v_bypass_data_q <= bypass.v_data;
     end
-    v_stage_q[0] <= rd_data[{v_pair_q, 1'b1}];
+    v_stage_q[0] <= v_bypass_q ? v_bypass_data_q : rd_data[{v_pair_q, 1'b1}];
     for (int i = 1; i < V_STAGES; i++) begin
       v_stage_q[i] <= v_stage_q[i-1];
     end

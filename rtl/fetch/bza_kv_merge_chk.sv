@@ -23,6 +23,7 @@ module bza_kv_merge_chk
     input logic blk_valid,
     input logic [TOKEN_IDX_W:0] blk_tokens,
     input logic pull,
+    input logic pull_bypass,
     input logic [PAIR_W-1:0] pull_pair,
     input logic [KV_SLOT_W-1:0] pull_slot,
     input logic [OWED_W-1:0] owed_q[PORT_PAIRS][REORDER_SLOTS]
@@ -105,7 +106,8 @@ module bza_kv_merge_chk
   else $error("V pulled for a token that was not sent");
 
   a_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) pull |-> owed_q[pull_pair][pull_slot] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pull && !pull_bypass |-> owed_q[pull_pair][pull_slot] != '0)
   else $error("V pull for a slot with nothing owed");
 
 endmodule
@@ -132,6 +134,7 @@ bind bza_kv_merge bza_kv_merge_chk u_chk (
     .blk_valid(blk_valid),
     .blk_tokens(blk.tokens),
     .pull(pull),
+    .pull_bypass(pull_head.bypass),
     .pull_pair(pull_head.pair),
     .pull_slot(pull_head.slot),
     .owed_q(owed_q)

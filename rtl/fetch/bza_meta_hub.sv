@@ -10,6 +10,11 @@ module bza_meta_hub
     input logic [BEAT_IDX_W-1:0] req_beats_m1[NUM_META_REQ],
     input logic [NUM_META_REQ-1:0] req_narrow,
     input logic [NUM_META_REQ-1:0] req_check,
+    input logic [JOB_W-1:0] req_job[NUM_META_REQ],
+    output logic [NUM_META_REQ-1:0] check_valid,
+    output logic [JOB_W-1:0] check_job[NUM_META_REQ],
+    output logic [ADDR_W-1:0] check_first[NUM_META_REQ],
+    output logic [ADDR_W-1:0] check_last[NUM_META_REQ],
     input logic [NUM_META_REQ-1:0] hold,
     output logic [NUM_META_REQ-1:0] rsp_valid,
     input logic [NUM_META_REQ-1:0] rsp_ready,
@@ -36,6 +41,8 @@ module bza_meta_hub
   logic [BEAT_IDX_W-1:0] held_beats_m1_q[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] held_narrow_q;
   logic [NUM_META_REQ-1:0] held_check_q;
+  logic [JOB_W-1:0] held_job_q[NUM_META_REQ];
+  logic [ADDR_W-1:0] held_last_q[NUM_META_REQ];
   logic [ROOM_W-1:0] room[NUM_META_REQ];
   logic [ROOM_W-1:0] beats[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] split;
@@ -109,6 +116,13 @@ module bza_meta_hub
         : split[r] ? BEAT_IDX_W'(room[r] - 1'b1) : held_beats_m1_q[r];
     assign eligible[r] = held_q[r] && !(hold[r] && held_check_q[r]) && !order_full[r]
         && port_found[r];
+
+    // tracker check of the piece that goes next
+    assign check_valid[r] = held_q[r] && held_check_q[r];
+    assign check_job[r] = held_job_q[r];
+    assign check_first[r] = held_addr_q[r];
+    assign check_last[r] = split[r] ? {held_addr_q[r][ADDR_W-1:BOUNDARY_SHIFT], {BOUNDARY_SHIFT{1'b1}}}
+        : held_last_q[r];
   end
 
   always_ff @(posedge clk) begin
@@ -132,6 +146,10 @@ module bza_meta_hub
         held_beats_m1_q[r] <= req_beats_m1[r];
         held_narrow_q[r] <= req_narrow[r];
         held_check_q[r] <= req_check[r];
+        held_job_q[r] <= req_job[r];
+        held_last_q[r] <= req_narrow[r] ? {req_addr[r][ADDR_W-1:3], 3'b111}
+            : {req_addr[r][ADDR_W-1:BEAT_SHIFT] + (ADDR_W - BEAT_SHIFT)'(req_beats_m1[r]),
+               {BEAT_SHIFT{1'b1}}};
       end else if (go && sel == META_REQ_W'(r) && split[r]) begin
         held_addr_q[r] <= {
           held_addr_q[r][ADDR_W-1:BOUNDARY_SHIFT] + UPPER_W'(1), BOUNDARY_SHIFT'(0)

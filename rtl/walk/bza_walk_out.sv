@@ -61,10 +61,9 @@ module bza_walk_out
   assign req_pending = req_ptr != wr_ptr;
   assign req_slot = pend[req_index].slot;
 
-  // pages opened by an append of the same job will take their scale pair from the append
-  // path here instead of from memory
-  assign need_read = (pend[req_index].status == WS_OK) && !slot_ended[req_slot] &&
-      !slot_killed[req_slot];
+  // appended positions take their scales from the bypass buffer
+  assign need_read = (pend[req_index].status == WS_OK) && !pend[req_index].bypass &&
+      !slot_ended[req_slot] && !slot_killed[req_slot];
   assign request_free = !scale_rd.req_valid || scale_rd.req_ready;
   assign request_load = req_pending && need_read && request_free;
   assign request_skip = req_pending && !need_read;
@@ -234,8 +233,14 @@ module bza_walk_out
       blocks.block.qtok <= slot_qtok[head_slot];
       blocks.block.last <= head.last || !deliver;
       blocks.block.fault <= !deliver;
-      blocks.block.bypass <= 1'b0;
-      if (deliver) begin
+      blocks.block.bypass <= deliver && head.bypass;
+      if (deliver && head.bypass) begin
+        blocks.block.k_addr  <= '0;
+        blocks.block.v_addr  <= '0;
+        blocks.block.tokens  <= head.tokens;
+        blocks.block.k_scale <= '0;
+        blocks.block.v_scale <= '0;
+      end else if (deliver) begin
         blocks.block.k_addr <= head.k_addr;
         blocks.block.v_addr <= {
           head.k_addr[ADDR_W-1:PAGE_SHIFT] + 1'b1, head.k_addr[PAGE_SHIFT-1:0]

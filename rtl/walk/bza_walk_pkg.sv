@@ -33,6 +33,7 @@ package bza_walk_pkg;
   typedef struct packed {
     logic [FSLOT_W-1:0] slot;
     walk_status_e       status;
+    logic               bypass;
     logic               last;
     logic [POS_W-1:0]   pos;
     logic [3:0]         offset;

@@ -13,7 +13,7 @@ module bza_walk_prefetch
     input logic [FETCH_SLOTS-1:0] slot_killed,
     input logic [JOB_W-1:0] slot_job[FETCH_SLOTS],
     input logic [LINE_ADDR_W-1:0] slot_line_base[FETCH_SLOTS],
-    input logic [LINE_CNT_W-1:0] slot_lines_m1[FETCH_SLOTS],
+    input logic [LINE_CNT_W-1:0] slot_lines[FETCH_SLOTS],
     output logic [TABLE_OUT_W-1:0] table_out[FETCH_SLOTS],
 
     input logic xlate_active,
@@ -74,7 +74,7 @@ module bza_walk_prefetch
       window_end = (xlate_active && xlate_slot == FSLOT_W'(s)) ?
           {1'b0, xlate_k} + (LINE_CNT_W + 1)'(PREFETCH_AHEAD) : (LINE_CNT_W + 1)'(PREFETCH_AHEAD);
       want[s] = slot_ready[s] && !slot_tdone[s] && !slot_ended[s] && !slot_killed[s] &&
-          (fill_k[s] <= slot_lines_m1[s]) && ({1'b0, fill_k[s]} <= window_end);
+          (fill_k[s] < slot_lines[s]) && ({1'b0, fill_k[s]} <= window_end);
     end
   end
 

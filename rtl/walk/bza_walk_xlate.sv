@@ -10,7 +10,8 @@ module bza_walk_xlate
     input logic [FETCH_SLOTS-1:0] slot_ended,
     input logic [FETCH_SLOTS-1:0] slot_killed,
     input logic [POS_W-1:0] slot_first[FETCH_SLOTS],
-    input logic [LEN_W-1:0] slot_tokens[FETCH_SLOTS],
+    input logic [LEN_W-1:0] slot_mem_tokens[FETCH_SLOTS],
+    input logic [LEN_W-1:0] slot_bypass_tokens[FETCH_SLOTS],
     input logic [LINE_ADDR_W-1:0] slot_line_base[FETCH_SLOTS],
     input logic [HEAD_W-1:0] slot_kv_head[FETCH_SLOTS],
     input logic [HEADS_M1_W-1:0] slot_heads_m1[FETCH_SLOTS],
@@ -42,6 +43,8 @@ module bza_walk_xlate
   logic [FSLOT_W-1:0] slot;
   logic [POS_W-1:0] pos;
   logic [LEN_W-1:0] left;
+  logic in_bypass;
+  logic [LEN_W-1:0] bypass_left;
   logic [LINE_ADDR_W-1:0] line;
   logic [LINE_CNT_W-1:0] line_k;
   logic [PEND_W:0] pend_used;
@@ -49,6 +52,7 @@ module bza_walk_xlate
   logic [3:0] offset;
   logic [4:0] room;
   logic last_block;
+  logic last_record;
   logic [4:0] block_tokens;
   logic [ENTRY_INDEX_W-1:0] entry_index;
   logic space;
@@ -57,11 +61,13 @@ module bza_walk_xlate
   logic issue_kill;
   logic issue_error;
   logic issue_block;
+  logic issue_bypass;
   logic finish;
 
   assign offset = pos[3:0];
   assign room = 5'(PAGE_TOKENS) - {1'b0, offset};
   assign last_block = left <= LEN_W'(room);
+  assign last_record = last_block && (in_bypass || bypass_left == '0);
   assign block_tokens = last_block ? left[4:0] : room;
   assign entry_index = pos[4+:ENTRY_INDEX_W];
   assign space = pend_used < (PEND_W + 1)'(PEND_DEPTH);
@@ -70,11 +76,15 @@ module bza_walk_xlate
   assign stop = slot_tdone[slot] || slot_ended[slot];
   assign start = !active && slot_ready[slot] && !slot_tdone[slot];
   assign issue_kill = active && !stop && slot_killed[slot] && space;
-  assign issue_error = active && !stop && !slot_killed[slot] && lookup_hit && lookup_err && space;
-  assign issue_block = active && !stop && !slot_killed[slot] && lookup_hit && !lookup_err && space;
-  assign finish = active && (stop || issue_kill || issue_error || (issue_block && last_block));
+  assign issue_error = active && !stop && !slot_killed[slot] && !in_bypass && lookup_hit &&
+      lookup_err && space;
+  assign issue_block = active && !stop && !slot_killed[slot] && !in_bypass && lookup_hit &&
+      !lookup_err && space;
+  assign issue_bypass = active && !stop && !slot_killed[slot] && in_bypass && space;
+  assign finish = active && (stop || issue_kill || issue_error ||
+                             ((issue_block || issue_bypass) && last_record));
 
-  assign issue_valid = issue_kill || issue_error || issue_block;
+  assign issue_valid = issue_kill || issue_error || issue_block || issue_bypass;
   assign issue_slot = slot;
   assign xlate_active = active;
   assign xlate_slot = slot;
@@ -102,13 +112,27 @@ module bza_walk_xlate
   always_ff @(posedge clk) begin
     if (start) begin
       pos <= slot_first[slot];
-      left <= slot_tokens[slot];
       line <= slot_line_base[slot];
       line_k <= '0;
-    end else if (issue_block) begin
-      pos  <= pos + POS_W'(block_tokens);
-      left <= left - LEN_W'(block_tokens);
-      if (&entry_index) begin
+      if (slot_mem_tokens[slot] == '0) begin
+        in_bypass <= 1'b1;
+        left <= slot_bypass_tokens[slot];
+        bypass_left <= '0;
+      end else begin
+        in_bypass <= 1'b0;
+        left <= slot_mem_tokens[slot];
+        bypass_left <= slot_bypass_tokens[slot];
+      end
+    end else if (issue_block || issue_bypass) begin
+      pos <= pos + POS_W'(block_tokens);
+      if (last_block && !in_bypass) begin
+        in_bypass <= 1'b1;
+        left <= bypass_left;
+        bypass_left <= '0;
+      end else begin
+        left <= left - LEN_W'(block_tokens);
+      end
+      if (issue_block && &entry_index) begin
         line   <= line + 1'b1;
         line_k <= line_k + 1'b1;
       end
@@ -117,6 +141,7 @@ module bza_walk_xlate
 
   // select stage
   logic s1_valid;
+  logic s1_bypass;
   walk_status_e s1_status;
   logic [FSLOT_W-1:0] s1_slot;
   logic s1_last;
@@ -139,6 +164,7 @@ module bza_walk_xlate
       s1_pos    <= pos;
       s1_offset <= offset;
       s1_tokens <= block_tokens;
+      s1_bypass <= issue_bypass;
       if (issue_kill) begin
         s1_status <= WS_KILL;
         s1_last   <= 1'b1;
@@ -149,7 +175,7 @@ module bza_walk_xlate
         s1_meta   <= {line, 6'b0};
       end else begin
         s1_status <= WS_OK;
-        s1_last   <= last_block;
+        s1_last   <= last_record;
         s1_meta   <= {line, entry_index, 2'b0};
       end
     end
@@ -157,6 +183,7 @@ module bza_walk_xlate
 
   // check stage
   logic s2_valid;
+  logic s2_bypass;
   walk_status_e s2_status;
   logic [FSLOT_W-1:0] s2_slot;
   logic s2_last;
@@ -176,6 +203,7 @@ module bza_walk_xlate
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
+      s2_bypass <= s1_bypass;
       s2_status <= s1_status;
       s2_slot   <= s1_slot;
       s2_last   <= s1_last;
@@ -191,11 +219,12 @@ module bza_walk_xlate
   logic s2_bad;
 
   assign s2_top_page = {1'b0, s2_entry} + (ENTRY_W + 1)'(slot_heads_m1[s2_slot]);
-  assign s2_bad = s2_entry[BT_ENTRY_INVALID_BIT] || s2_entry[0] ||
-      (s2_top_page >= {1'b0, slot_pool_pages[s2_slot]});
+  assign s2_bad = !s2_bypass && (s2_entry[BT_ENTRY_INVALID_BIT] || s2_entry[0] ||
+                                 (s2_top_page >= {1'b0, slot_pool_pages[s2_slot]}));
 
   // address stage
   logic s3_valid;
+  logic s3_bypass;
   walk_status_e s3_status;
   logic [FSLOT_W-1:0] s3_slot;
   logic s3_last;
@@ -215,6 +244,7 @@ module bza_walk_xlate
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
+      s3_bypass <= s2_bypass;
       s3_status <= (s2_status == WS_OK && s2_bad) ? WS_TABLE : s2_status;
       s3_slot   <= s2_slot;
       s3_last   <= s2_last || (s2_status == WS_OK && s2_bad);
@@ -229,6 +259,7 @@ module bza_walk_xlate
   assign push_valid = s3_valid;
   assign push_entry.slot = s3_slot;
   assign push_entry.status = s3_status;
+  assign push_entry.bypass = s3_bypass;
   assign push_entry.last = s3_last;
   assign push_entry.pos = s3_pos;
   assign push_entry.offset = s3_offset;

@@ -29,10 +29,11 @@ module bza_walker
   logic [ADDR_W-1:0] slot_scale_base[FETCH_SLOTS];
   logic [QTOK_W-1:0] slot_qtok[FETCH_SLOTS];
   logic [POS_W-1:0] slot_first[FETCH_SLOTS];
-  logic [LEN_W-1:0] slot_tokens[FETCH_SLOTS];
+  logic [LEN_W-1:0] slot_mem_tokens[FETCH_SLOTS];
+  logic [LEN_W-1:0] slot_bypass_tokens[FETCH_SLOTS];
   logic [LEN_W-1:0] slot_mask_base[FETCH_SLOTS];
   logic [LINE_ADDR_W-1:0] slot_line_base[FETCH_SLOTS];
-  logic [LINE_CNT_W-1:0] slot_lines_m1[FETCH_SLOTS];
+  logic [LINE_CNT_W-1:0] slot_lines[FETCH_SLOTS];
   logic [PEND_W:0] slot_pending[FETCH_SLOTS];
   logic [TABLE_OUT_W-1:0] table_out[FETCH_SLOTS];
 
@@ -82,39 +83,92 @@ module bza_walker
     end
   end
 
-  // setup of the partition's table window, one cycle after intake
+  // setup of the partition's table window, three cycles after intake. Positions from
+  // L - n on are appended by the job and come from the bypass buffer, so the window covers
+  // the positions before them only.
+  logic take_valid;
+  logic [FSLOT_W-1:0] take_slot;
+  logic [LINE_ADDR_W-1:0] take_table_line;
+  logic [POS_W-1:0] take_first;
+  logic [LEN_W-1:0] take_tokens;
+  logic [LEN_W-1:0] take_len;
+  logic [QTOK_W-1:0] take_qtok;
+  logic take_append;
+
+  logic split_valid;
+  logic [FSLOT_W-1:0] split_slot;
+  logic [LINE_ADDR_W-1:0] split_table_line;
+  logic [POS_W-1:0] split_first;
+  logic [LEN_W-1:0] split_tokens;
+  logic [LEN_W-1:0] split_mask_base;
+  logic signed [LEN_W:0] split_distance;
+  logic split_append;
+  logic split_bypass;
+  logic [LEN_W-1:0] split_mem_tokens;
+
   logic setup_valid;
   logic [FSLOT_W-1:0] setup_slot;
   logic [LINE_ADDR_W-1:0] setup_table_line;
   logic [POS_W-1:0] setup_first;
   logic [LEN_W-1:0] setup_tokens;
-  logic [LEN_W-1:0] setup_len;
-  logic [QTOK_W-1:0] setup_qtok;
+  logic [LEN_W-1:0] setup_mem_tokens;
   logic [TABLE_LINE_W-1:0] setup_first_line;
   logic [TABLE_LINE_W-1:0] setup_last_line;
 
-  assign setup_first_line = setup_first[POS_W-1-:TABLE_LINE_W];
-  assign setup_last_line  = TABLE_LINE_W'((LEN_W'(setup_first) + setup_tokens - 1'b1) >>
-                                          (POS_W - TABLE_LINE_W));
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      take_valid  <= 1'b0;
+      split_valid <= 1'b0;
       setup_valid <= 1'b0;
     end else begin
-      setup_valid <= accept;
+      take_valid  <= accept;
+      split_valid <= take_valid;
+      setup_valid <= split_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      setup_slot <= intake_slot;
-      setup_table_line <= part.part.job.table_ptr[ADDR_W-1-:LINE_ADDR_W];
-      setup_first <= part.part.first;
-      setup_tokens <= part.part.tokens;
-      setup_len <= part.part.job.len;
-      setup_qtok <= part.part.job.qtok;
+      take_slot <= intake_slot;
+      take_table_line <= part.part.job.table_ptr[ADDR_W-1-:LINE_ADDR_W];
+      take_first <= part.part.first;
+      take_tokens <= part.part.tokens;
+      take_len <= part.part.job.len;
+      take_qtok <= part.part.job.qtok;
+      take_append <= part.part.job.append;
     end
   end
+
+  // distance from the partition's first position to L - n
+  always_ff @(posedge clk) begin
+    if (take_valid) begin
+      split_slot <= take_slot;
+      split_table_line <= take_table_line;
+      split_first <= take_first;
+      split_tokens <= take_tokens;
+      split_append <= take_append;
+      split_mask_base <= take_len - LEN_W'(take_qtok);
+      split_distance <= (LEN_W + 1)'(take_len) - (LEN_W + 1)'(take_qtok) - (LEN_W + 1)'(take_first);
+    end
+  end
+
+  assign split_bypass = split_append && (split_distance < $signed({1'b0, split_tokens}));
+  assign split_mem_tokens = !split_bypass ? split_tokens
+      : (split_distance > 0) ? LEN_W'(split_distance) : '0;
+
+  always_ff @(posedge clk) begin
+    if (split_valid) begin
+      setup_slot <= split_slot;
+      setup_table_line <= split_table_line;
+      setup_first <= split_first;
+      setup_tokens <= split_tokens;
+      setup_mem_tokens <= split_mem_tokens;
+    end
+  end
+
+  assign setup_first_line = setup_first[POS_W-1-:TABLE_LINE_W];
+  assign setup_last_line = TABLE_LINE_W'((LEN_W'(setup_first) + setup_mem_tokens - 1'b1) >>
+                                          (POS_W - TABLE_LINE_W));
 
   // slot state
   always_ff @(posedge clk) begin
@@ -165,12 +219,16 @@ module bza_walker
         slot_scale_base[s] <= part.part.job.cfg.scale_base;
         slot_qtok[s] <= part.part.job.qtok;
         slot_first[s] <= part.part.first;
-        slot_tokens[s] <= part.part.tokens;
+      end
+      if (split_valid && split_slot == FSLOT_W'(s)) begin
+        slot_mask_base[s] <= split_mask_base;
       end
       if (setup_valid && setup_slot == FSLOT_W'(s)) begin
-        slot_mask_base[s] <= setup_len - LEN_W'(setup_qtok);
+        slot_mem_tokens[s] <= setup_mem_tokens;
+        slot_bypass_tokens[s] <= setup_tokens - setup_mem_tokens;
         slot_line_base[s] <= setup_table_line + LINE_ADDR_W'(setup_first_line);
-        slot_lines_m1[s]  <= LINE_CNT_W'(setup_last_line - setup_first_line);
+        slot_lines[s] <= (setup_mem_tokens == '0) ? '0
+            : LINE_CNT_W'(setup_last_line - setup_first_line) + 1'b1;
       end
     end
   end
@@ -205,7 +263,7 @@ module bza_walker
       .slot_killed    (slot_killed),
       .slot_job       (slot_job),
       .slot_line_base (slot_line_base),
-      .slot_lines_m1  (slot_lines_m1),
+      .slot_lines     (slot_lines),
       .table_out      (table_out),
       .xlate_active   (xlate_active),
       .xlate_slot     (xlate_slot),
@@ -220,35 +278,36 @@ module bza_walker
   );
 
   bza_walk_xlate u_xlate (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .slot_ready     (slot_ready),
-      .slot_tdone     (slot_tdone),
-      .slot_ended     (slot_ended),
-      .slot_killed    (slot_killed),
-      .slot_first     (slot_first),
-      .slot_tokens    (slot_tokens),
-      .slot_line_base (slot_line_base),
-      .slot_kv_head   (slot_kv_head),
-      .slot_heads_m1  (slot_heads_m1),
-      .slot_pool_pages(slot_pool_pages),
-      .slot_pool_base (slot_pool_base),
-      .slot_scale_base(slot_scale_base),
-      .tdone_set      (tdone_set),
-      .xlate_active   (xlate_active),
-      .xlate_slot     (xlate_slot),
-      .xlate_k        (xlate_k),
-      .lookup_line    (lookup_line),
-      .lookup_hit     (lookup_hit),
-      .lookup_err     (lookup_err),
-      .ram_rd_en      (ram_rd_en),
-      .ram_rd_index   (ram_rd_index),
-      .ram_rd_data    (ram_rd_data),
-      .issue_valid    (issue_valid),
-      .issue_slot     (issue_slot),
-      .pop_valid      (pop_valid),
-      .push_valid     (push_valid),
-      .push_entry     (push_entry)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_ready        (slot_ready),
+      .slot_tdone        (slot_tdone),
+      .slot_ended        (slot_ended),
+      .slot_killed       (slot_killed),
+      .slot_first        (slot_first),
+      .slot_mem_tokens   (slot_mem_tokens),
+      .slot_bypass_tokens(slot_bypass_tokens),
+      .slot_line_base    (slot_line_base),
+      .slot_kv_head      (slot_kv_head),
+      .slot_heads_m1     (slot_heads_m1),
+      .slot_pool_pages   (slot_pool_pages),
+      .slot_pool_base    (slot_pool_base),
+      .slot_scale_base   (slot_scale_base),
+      .tdone_set         (tdone_set),
+      .xlate_active      (xlate_active),
+      .xlate_slot        (xlate_slot),
+      .xlate_k           (xlate_k),
+      .lookup_line       (lookup_line),
+      .lookup_hit        (lookup_hit),
+      .lookup_err        (lookup_err),
+      .ram_rd_en         (ram_rd_en),
+      .ram_rd_index      (ram_rd_index),
+      .ram_rd_data       (ram_rd_data),
+      .issue_valid       (issue_valid),
+      .issue_slot        (issue_slot),
+      .pop_valid         (pop_valid),
+      .push_valid        (push_valid),
+      .push_entry        (push_entry)
   );
 
   bza_walk_out u_out (

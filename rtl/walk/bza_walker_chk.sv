@@ -63,8 +63,10 @@ module bza_walker_chk
   assert property (block_valid && block.fault |-> block.last);
   assert property (block_valid && !block.fault |-> block.tokens != '0 &&
                    (32'(block.offset) + 32'(block.tokens)) <= PAGE_TOKENS);
-  assert property (block_valid && !block.fault |-> block.k_addr[6:0] == '0 &&
+  assert property (block_valid && !block.fault && !block.bypass |-> block.k_addr[6:0] == '0 &&
                    block.v_addr == block.k_addr + ADDR_W'(PAGE_BYTES));
+  assert property (block_valid && block.bypass |-> !block.fault &&
+                   LEN_W'(block.pos) >= block.mask_base && block.k_addr == '0);
   assert property (block_valid && !block.fault |-> block.offset == block.pos[3:0]);
 
   // one closing record per partition

@@ -5,6 +5,8 @@ rtl/if/bza_rd_if.sv
 rtl/if/bza_kv_if.sv
 rtl/if/bza_retire_if.sv
 rtl/if/bza_err_if.sv
+rtl/if/bza_track_if.sv
+rtl/if/bza_bypass_if.sv
 -f rtl/fetch/fetch.f
 dv/unit/fetch/tb_fetch_pkg.sv
 dv/unit/fetch/tb_fetch_axi_mem.sv

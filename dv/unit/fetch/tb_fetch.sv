@@ -21,6 +21,12 @@ module tb_fetch;
   localparam longint unsigned SEED_AFTER_RESET = 64'h0000_5EED_0000_000B;
   localparam longint unsigned SEED_QUEUED_POISON = 64'h0000_5EED_0000_000C;
   localparam longint unsigned SEED_HOLD = 64'h0000_5EED_0000_000D;
+  localparam longint unsigned SEED_KV_HOLD = 64'h0000_5EED_0000_000E;
+  localparam longint unsigned SEED_BYPASS = 64'h0000_5EED_0000_000F;
+  localparam longint unsigned SEED_BYPASS_KILL = 64'h0000_5EED_0000_0010;
+  localparam longint unsigned SEED_TRACKER = 64'h0000_5EED_0000_0011;
+  localparam logic [ADDR_W-1:0] BYPASS_BASE = 64'h0000_0030_0000_0000;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   // throughput floors for one token per cycle when memory keeps up, and for the 0.9 beats per
   // cycle that 10% R-channel stalls leave
@@ -41,6 +47,8 @@ module tb_fetch;
   logic drain_free;
   logic [NUM_JOBS-1:0] job_kill;
   logic [NUM_PORTS-1:0] kv_beat;
+  bza_track_if track_if[NUM_READ_CHECKS] ();
+  bza_bypass_if bypass_if ();
 
   initial begin
     clk = 1'b0;
@@ -59,8 +67,108 @@ module tb_fetch;
       .retire(retire_if),
       .err(err_if),
       .job_kill(job_kill),
-      .kv_beat(kv_beat)
+      .kv_beat(kv_beat),
+      .track(track_if),
+      .bypass(bypass_if)
   );
+
+  // appended tokens: data and scales are a hash of job, index and side
+  function automatic logic [ADDR_W-1:0] bypass_addr(
+      input logic [JOB_W-1:0] job, input logic [APPEND_IDX_W-1:0] index, input bit is_v);
+    return BYPASS_BASE + (ADDR_W'(job) << 16) + (ADDR_W'(index) << 9) + (ADDR_W'(is_v) << 8);
+  endfunction
+
+  function automatic logic [FP32_W-1:0] bypass_scale(
+      input logic [JOB_W-1:0] job, input logic [APPEND_IDX_W-1:0] index, input bit is_v);
+    return mem_line(bypass_addr(job, index, is_v) + 64'h80) [FP32_W-1:0];
+  endfunction
+
+  // bypass buffer model, ready per job from a cycle set when the partition starts
+  longint unsigned bypass_ready_at[NUM_JOBS];
+
+  assign bypass_if.k_ready = cycle >= bypass_ready_at[bypass_if.k_job];
+  assign bypass_if.k_data  = token_data(bypass_addr(bypass_if.k_job, bypass_if.k_index, 1'b0));
+  assign bypass_if.k_scale = bypass_scale(bypass_if.k_job, bypass_if.k_index, 1'b0);
+  assign bypass_if.v_scale = bypass_scale(bypass_if.k_job, bypass_if.k_index, 1'b1);
+  assign bypass_if.v_data  = token_data(bypass_addr(bypass_if.v_job, bypass_if.v_index, 1'b1));
+
+  // tracker model: a hold mask per metadata requester, random holds, and one held KV range
+  logic [NUM_META_REQ-1:0] meta_hold_mask;
+  logic [NUM_READ_CHECKS-1:0] random_hold_q;
+  int unsigned hold_pct;
+  bit kv_range_hold;
+  logic [ADDR_W-1:0] kv_hold_first;
+  logic [ADDR_W-1:0] kv_hold_last;
+  longint unsigned meta_held_cycles;
+  longint unsigned kv_held_cycles;
+  random_source hold_rng;
+
+  logic [NUM_READ_CHECKS-1:0] track_valid;
+  logic [NUM_READ_CHECKS-1:0] track_hold;
+  logic [ADDR_W-1:0] track_first[NUM_READ_CHECKS];
+  logic [ADDR_W-1:0] track_last[NUM_READ_CHECKS];
+
+  for (genvar r = 0; r < NUM_READ_CHECKS; r++) begin : g_track
+    assign track_valid[r] = track_if[r].valid;
+    assign track_hold[r]  = track_if[r].hold;
+    assign track_first[r] = track_if[r].first;
+    assign track_last[r]  = track_if[r].last;
+    if (r < NUM_META_REQ) begin : g_meta
+      assign track_if[r].hold = meta_hold_mask[r] || random_hold_q[r];
+    end
+  end
+
+  assign track_if[TRACK_CHECK_KV].hold = random_hold_q[TRACK_CHECK_KV] || (kv_range_hold
+      && track_if[TRACK_CHECK_KV].first <= kv_hold_last
+      && track_if[TRACK_CHECK_KV].last >= kv_hold_first);
+
+  // every burst enters its port queue in a cycle in which its own check is valid and not held
+  function automatic void check_tracker();
+    logic [ADDR_W-1:0] last;
+    for (int r = 0; r < NUM_META_REQ; r++) begin
+      if (u_dut.u_hub.go && int'(u_dut.u_hub.sel) == r && u_dut.u_hub.held_check_q[r]) begin
+        last = u_dut.u_hub.arq_in.addr + ((u_dut.u_hub.arq_in.size == 3'd3) ? ADDR_W'(7)
+            : ADDR_W'(64 * (int'(u_dut.u_hub.arq_in.len) + 1) - 1));
+        check(track_valid[r] && !track_hold[r], $sformatf(
+              "requester %0d: read queued without a clear check", r));
+        check(track_first[r] == u_dut.u_hub.arq_in.addr && track_last[r] == last, $sformatf(
+              "requester %0d: check range %h..%h, burst %h..%h",
+              r,
+              track_first[r],
+              track_last[r],
+              u_dut.u_hub.arq_in.addr,
+              last
+              ));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (u_dut.u_issue.arq_push[p]
+          && !u_dut.u_issue.poisoned_q[u_dut.u_issue.arq_in[p].fslot]) begin
+        last = u_dut.u_issue.arq_in[p].ar.addr
+            + ADDR_W'(64 * (int'(u_dut.u_issue.arq_in[p].ar.len) + 1) - 1);
+        check(track_valid[TRACK_CHECK_KV] && !track_hold[TRACK_CHECK_KV], $sformatf(
+              "port %0d: KV burst queued without a clear check", p));
+        check(
+            track_first[TRACK_CHECK_KV] == u_dut.u_issue.arq_in[p].ar.addr
+              && track_last[TRACK_CHECK_KV] == last,
+            $sformatf(
+            "port %0d: KV check range %h..%h, burst ends %h",
+            p,
+            track_first[TRACK_CHECK_KV],
+            track_last[TRACK_CHECK_KV],
+            last
+            ));
+      end
+    end
+    for (int r = 0; r < NUM_META_REQ; r++) begin
+      if (track_valid[r] && track_hold[r]) begin
+        meta_held_cycles++;
+      end
+    end
+    if (track_valid[TRACK_CHECK_KV] && track_hold[TRACK_CHECK_KV]) begin
+      kv_held_cycles++;
+    end
+  endfunction
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mem
     tb_fetch_axi_mem #(
@@ -122,6 +230,9 @@ module tb_fetch;
     int unsigned blk_tokens[$];
     logic [FP32_W-1:0] blk_k_scale[$];
     logic [FP32_W-1:0] blk_v_scale[$];
+    bit blk_bypass[$];
+    int unsigned bypass_count;
+    longint unsigned bypass_delay;
     int unsigned clean_tokens;
     bit started;
     int unsigned accepted;
@@ -148,19 +259,65 @@ module tb_fetch;
       walker_stops = 1'b0;
       err_token = -1;
       err_addr = '0;
+      bypass_count = 0;
+      bypass_delay = 0;
+      split_blocks(rng);
+      clean_tokens = tokens;
+    endfunction
+
+    // page segments, cut again at L - n when the last positions are appended
+    function automatic void split_blocks(input random_source rng);
+      int unsigned pos;
+      int unsigned count;
+      int unsigned cut;
+      blk_pos.delete();
+      blk_tokens.delete();
+      blk_k_scale.delete();
+      blk_v_scale.delete();
+      blk_bypass.delete();
+      cut = first + tokens - bypass_count;
       pos = first;
       while (pos < first + tokens) begin
         count = PAGE_TOKENS - pos % PAGE_TOKENS;
         if (count > first + tokens - pos) begin
           count = first + tokens - pos;
         end
+        if (pos < cut && pos + count > cut) begin
+          count = cut - pos;
+        end
         blk_pos.push_back(pos);
         blk_tokens.push_back(count);
         blk_k_scale.push_back(32'(rng.next()));
         blk_v_scale.push_back(32'(rng.next()));
+        blk_bypass.push_back(pos >= cut);
         pos += count;
       end
-      clean_tokens = tokens;
+    endfunction
+
+    // the last n positions of the job fall in this partition
+    function automatic void set_bypass(input int unsigned count, input longint unsigned delay,
+                                       input random_source rng);
+      bypass_count = count;
+      bypass_delay = delay;
+      mask_base = first + tokens - count;
+      if (qtok < count) begin
+        qtok = count;
+      end
+      split_blocks(rng);
+    endfunction
+
+    function automatic int unsigned mem_blocks();
+      int unsigned count = 0;
+      foreach (blk_bypass[b]) begin
+        if (!blk_bypass[b]) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    function automatic bit is_bypass(input int unsigned index);
+      return index >= tokens - bypass_count;
     endfunction
 
     function automatic int unsigned blocks();
@@ -214,6 +371,8 @@ module tb_fetch;
   int unsigned v_delay;
   int unsigned err_ready_pct;
   int unsigned react_pct;
+  int unsigned bypass_pct;
+  int unsigned bypass_delay_max;
 
   // block driver
   logic block_valid_q;
@@ -237,6 +396,7 @@ module tb_fetch;
   longint unsigned first_token_cycle;
   longint unsigned last_token_cycle;
   longint unsigned scenario_tokens;
+  int unsigned bypass_tokens;
 
   assign blocks_if.valid = block_valid_q;
   assign blocks_if.block = block_q;
@@ -288,6 +448,13 @@ module tb_fetch;
       b.v_addr = 64'hDEAD_0000_0000_0000;
       b.fault = 1'b1;
       b.last = 1'b1;
+    end else if (p.blk_bypass[index]) begin
+      offset = p.blk_pos[index] % PAGE_TOKENS;
+      b.pos = POS_W'(p.blk_pos[index]);
+      b.offset = 4'(offset);
+      b.tokens = 5'(p.blk_tokens[index]);
+      b.bypass = 1'b1;
+      b.last = index == p.blocks() - 1;
     end else begin
       offset = p.blk_pos[index] % PAGE_TOKENS;
       b.pos = POS_W'(p.blk_pos[index]);
@@ -311,7 +478,7 @@ module tb_fetch;
     // record accepted by the design in the cycle that just ended
     if (block_valid_q && blocks_if.ready) begin
       p = plans[drive_index];
-      if (!block_q.fault) begin
+      if (!block_q.fault && !block_q.bypass) begin
         kv_burst_t e;
         e.len = 2 * int'(block_q.tokens);
         e.uid = p.uid;
@@ -338,6 +505,7 @@ module tb_fetch;
       if (!p.started && !fslot_busy[p.fslot]) begin
         p.started = 1'b1;
         fslot_busy[p.fslot] = 1'b1;
+        bypass_ready_at[p.job] = (p.bypass_delay == NEVER) ? NEVER : cycle + p.bypass_delay;
         parts_started++;
         if (p.kill_at == 0) begin
           raise_kill(p);
@@ -396,17 +564,32 @@ module tb_fetch;
             "partition %0d: pos %0d, expected %0d", p.uid, t.pos, pos));
       check(t.mask_base == LEN_W'(p.mask_base) && t.qtok == QTOK_W'(p.qtok), $sformatf(
             "partition %0d: mask_base or qtok", p.uid));
-      check(t.k_scale == p.blk_k_scale[block] && t.v_scale == p.blk_v_scale[block], $sformatf(
-            "partition %0d token %0d: scales", p.uid, index));
       check(t.last == (index == p.tokens - 1), $sformatf(
             "partition %0d token %0d: last %0d", p.uid, index, t.last));
       if (t.last) begin
         check(!p.must_kill(), $sformatf("partition %0d: completed although poisoned", p.uid));
       end
-      check(kv_if.k_data == token_data(token_addr(p.uid, block, 1'b0, pos)), $sformatf(
-            "partition %0d token %0d: K data", p.uid, index));
-      pulls.push_back('{due: cycle - 1 + 64'(v_delay),
-                      data: token_data(token_addr(p.uid, block, 1'b1, pos))});
+      if (p.is_bypass(index)) begin
+        logic [APPEND_IDX_W-1:0] append_index;
+        logic [JOB_W-1:0] job;
+        append_index = APPEND_IDX_W'(pos - p.mask_base);
+        job = JOB_W'(p.job);
+        bypass_tokens++;
+        check(t.k_scale == bypass_scale(job, append_index, 1'b0) && t.v_scale == bypass_scale(
+              job, append_index, 1'b1), $sformatf(
+              "partition %0d token %0d: bypass scales", p.uid, index));
+        check(kv_if.k_data == token_data(bypass_addr(job, append_index, 1'b0)), $sformatf(
+              "partition %0d token %0d: bypass K data", p.uid, index));
+        pulls.push_back('{due: cycle - 1 + 64'(v_delay),
+                        data: token_data(bypass_addr(job, append_index, 1'b1))});
+      end else begin
+        check(t.k_scale == p.blk_k_scale[block] && t.v_scale == p.blk_v_scale[block], $sformatf(
+              "partition %0d token %0d: scales", p.uid, index));
+        check(kv_if.k_data == token_data(token_addr(p.uid, block, 1'b0, pos)), $sformatf(
+              "partition %0d token %0d: K data", p.uid, index));
+        pulls.push_back('{due: cycle - 1 + 64'(v_delay),
+                        data: token_data(token_addr(p.uid, block, 1'b1, pos))});
+      end
       p.tok_seen++;
       if (p.kill_at > 0 && p.tok_seen == p.kill_at) begin
         raise_kill(p);
@@ -440,7 +623,8 @@ module tb_fetch;
     check(!kv_open.exists(p.uid) || kv_open[p.uid] == 0, $sformatf(
           "partition %0d: retired with bursts in flight", p.uid));
     if (!p.killed) begin
-      check(kv_issued.exists(p.uid) && kv_issued[p.uid] == 2 * p.blocks(), $sformatf(
+      check(p.mem_blocks() == 0 && !kv_issued.exists(p.uid) || kv_issued.exists(p.uid
+            ) && kv_issued[p.uid] == 2 * p.mem_blocks(), $sformatf(
             "partition %0d: every line read exactly once", p.uid));
     end
     if (p.err_token >= 0) begin
@@ -537,10 +721,14 @@ module tb_fetch;
       if (err_if.valid && err_if.ready) begin
         on_error();
       end
+      check_tracker();
       kv_beat_pulses += longint'($countones(kv_beat));
       queued_drops += $countones(u_dut.u_issue.drop_valid);
       drive_blocks();
       drive_compute();
+      for (int i = 0; i < NUM_READ_CHECKS; i++) begin
+        random_hold_q[i] <= hold_rng.pct(hold_pct);
+      end
     end
   end
 
@@ -572,7 +760,14 @@ module tb_fetch;
     int unsigned block;
     for (int unsigned i = 0; i < count; i++) begin
       p = new_part(rng.range(0, 100000), rng.range(1, max_tokens));
+      if (rng.pct(bypass_pct)) begin
+        p.set_bypass(rng.range(1, p.tokens < MAX_QTOK ? p.tokens : MAX_QTOK), 64'(rng.range(
+                     0, bypass_delay_max)), rng);
+      end
       kind = rng.range(0, 99);
+      if (kind >= fault_pct + kill_pct && p.mem_blocks() == 0) begin
+        continue;
+      end
       if (kind < fault_pct) begin
         p.fault_block  = int'(rng.range(0, p.blocks() - 1));
         p.clean_tokens = p.tokens_before(p.fault_block);
@@ -580,7 +775,7 @@ module tb_fetch;
         p.kill_at = int'(rng.range(0, p.tokens - 1));
         p.walker_stops = rng.pct(50);
       end else if (kind < fault_pct + kill_pct + error_pct) begin
-        block = rng.range(0, p.blocks() - 1);
+        block = rng.range(0, p.mem_blocks() - 1);
         p.walker_stops = rng.pct(50);
         inject_error(p, block, rng.pct(50), rng.range(0, 2 * p.blk_tokens[block] - 1), rng.pct(50
                      ) ? RESP_SLVERR : RESP_DECERR);
@@ -611,6 +806,18 @@ module tb_fetch;
     v_delay = 20;
     err_ready_pct = 100;
     react_pct = 0;
+    bypass_pct = 0;
+    bypass_delay_max = 0;
+    hold_pct = 0;
+    hold_rng = new(seed, 7);
+    meta_hold_mask = '0;
+    kv_range_hold = 1'b0;
+    meta_held_cycles = 0;
+    kv_held_cycles = 0;
+    bypass_tokens = 0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      bypass_ready_at[j] = 0;
+    end
     kills_seen = 0;
     kv_beat_pulses = 0;
     queued_drops = 0;
@@ -811,8 +1018,8 @@ module tb_fetch;
           ));
   endtask
 
-  // the hub's hold input is tied off in the fetch unit, so it is forced here. A held scale read
-  // must stall only its own requester, and a source read, which is never checked, is never held.
+  // A held scale read must stall only its own requester, and a source read, which is never
+  // checked, is never held.
   task automatic run_hold();
     int unsigned held_before;
     int unsigned others_before[NUM_META_REQ];
@@ -821,7 +1028,7 @@ module tb_fetch;
     meta_valid_pct = 50;
     add_random_parts(10, 100, 0, 0, 0);
     repeat (300) @(negedge clk);
-    force u_dut.u_hub.hold = NUM_META_REQ'((1 << META_REQ_SCALE) | (1 << META_REQ_SOURCE));
+    meta_hold_mask = NUM_META_REQ'((1 << META_REQ_SCALE) | (1 << META_REQ_SOURCE));
     repeat (400) @(negedge clk);
     held_before = meta_answered[META_REQ_SCALE];
     for (int r = 0; r < NUM_META_REQ; r++) begin
@@ -835,8 +1042,111 @@ module tb_fetch;
               "hold: requester %0d stalled by another requester's hold", r));
       end
     end
-    release u_dut.u_hub.hold;
+    check(meta_held_cycles > 1000, "hold: scale read never held");
+    meta_hold_mask = '0;
     finish_scenario("hold");
+  endtask
+
+  // A KV burst held by the tracker waits in the issue's holding slot. Metadata reads on every
+  // port go on meanwhile, and the burst goes out once the range is free.
+  task automatic run_kv_hold();
+    part_c p;
+    int unsigned answered_before[NUM_META_REQ];
+    longint unsigned tokens_before;
+    configure(SEED_KV_HOLD);
+    meta_target = 60;
+    meta_valid_pct = 50;
+    void'(new_part(0, 40));
+    p = new_part(64, 48);
+    void'(new_part(200, 30));
+    void'(new_part(300, 20));
+    kv_hold_first = page_addr(p.uid, 1, 1'b1);
+    kv_hold_last  = kv_hold_first + ADDR_W'(PAGE_BYTES - 1);
+    kv_range_hold = 1'b1;
+    repeat (600) @(negedge clk);
+    for (int r = 0; r < NUM_META_REQ; r++) begin
+      answered_before[r] = meta_answered[r];
+    end
+    tokens_before = scenario_tokens;
+    repeat (1500) @(negedge clk);
+    check(kv_held_cycles > 1500, $sformatf("kv hold: burst held %0d cycles", kv_held_cycles));
+    check(u_dut.u_issue.v_wait_q, "kv hold: V burst not waiting in the holding slot");
+    check(scenario_tokens == tokens_before && scenario_tokens >= 40, $sformatf(
+          "kv hold: %0d tokens before the held block", scenario_tokens));
+    for (int r = 0; r < NUM_META_REQ; r++) begin
+      check(meta_answered[r] > answered_before[r] || meta_answered[r] == meta_target, $sformatf(
+            "kv hold: requester %0d stalled by a held KV burst", r));
+    end
+    kv_range_hold = 1'b0;
+    finish_scenario("kv hold");
+  endtask
+
+  // random holds on every check port
+  task automatic run_tracker();
+    configure(SEED_TRACKER);
+    mem_lat_min = 20;
+    mem_lat_max = 120;
+    mem_stall_pct = 10;
+    mem_interleave = 1'b1;
+    meta_target = 60;
+    meta_valid_pct = 60;
+    hold_pct = 40;
+    bypass_pct = 30;
+    bypass_delay_max = 200;
+    add_random_parts(60, 200, 5, 10, 10);
+    finish_scenario("tracker holds");
+    check(meta_held_cycles > 100 && kv_held_cycles > 100, $sformatf(
+          "tracker holds: %0d metadata and %0d KV held cycles", meta_held_cycles, kv_held_cycles));
+  endtask
+
+  // appended tokens, with straddling blocks and late bypass data
+  task automatic run_bypass();
+    part_c p;
+    configure(SEED_BYPASS);
+    mem_interleave = 1'b1;
+    mem_stall_pct = 10;
+    v_delay = 6;
+    p = new_part(0, 20);
+    p.set_bypass(4, 0, rng);
+    p = new_part(30, 3);
+    p.set_bypass(3, 50, rng);
+    p = new_part(45, 5);
+    p.set_bypass(2, 300, rng);
+    p = new_part(16, 1);
+    p.set_bypass(1, 0, rng);
+    void'(new_part(100, 40));
+    p = new_part(256, 64);
+    p.set_bypass(1, 20, rng);
+    bypass_pct = 60;
+    bypass_delay_max = 400;
+    add_random_parts(100, 120, 0, 0, 0);
+    finish_scenario("bypass");
+    check(bypass_tokens > 100, $sformatf("bypass: only %0d bypass tokens", bypass_tokens));
+  endtask
+
+  // a killed job ends with its kill token although its bypass tokens never become ready
+  task automatic run_bypass_kill();
+    part_c p;
+    configure(SEED_BYPASS_KILL);
+    mem_interleave = 1'b1;
+    v_delay = 4;
+    p = new_part(0, 20);
+    p.set_bypass(4, NEVER, rng);
+    p.kill_at = 16;
+    p = new_part(40, 2);
+    p.set_bypass(2, NEVER, rng);
+    p.kill_at = 0;
+    void'(new_part(100, 33));
+    p = new_part(200, 9);
+    p.set_bypass(3, NEVER, rng);
+    p.kill_at = 6;
+    p = new_part(300, 50);
+    p.set_bypass(1, 10, rng);
+    bypass_pct = 50;
+    bypass_delay_max = 100;
+    add_random_parts(40, 100, 10, 40, 10);
+    finish_scenario("bypass kill");
+    check(kills_seen >= 3, $sformatf("bypass kill: %0d kill tokens", kills_seen));
   endtask
 
   task automatic run_walker_fault();
@@ -908,6 +1218,10 @@ module tb_fetch;
     run_walker_fault();
     run_queued_poison();
     run_hold();
+    run_kv_hold();
+    run_tracker();
+    run_bypass();
+    run_bypass_kill();
     run_throughput("throughput", SEED_THROUGHPUT, 8, 2048, 0, RATE_FLOOR);
     run_throughput("throughput stalled", SEED_THROUGHPUT_STALL, 8, 2048, 10, RATE_FLOOR_STALL);
     run_throughput("short partitions", SEED_SHORT_JOBS, 64, 128, 0, RATE_FLOOR_SHORT);

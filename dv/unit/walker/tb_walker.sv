@@ -32,6 +32,7 @@ module tb_walker;
     logic [63:0] pool_base;
     logic [63:0] scale_base;
     int pool_pages;
+    bit append;
   } job_cfg_t;
 
   typedef struct {
@@ -54,6 +55,7 @@ module tb_walker;
   logic clk;
   bit rst_n;
   bit hold_reset;
+  bit present_now;
   logic [NUM_JOBS-1:0] job_kill;
 
   bza_part_if part_if ();
@@ -117,6 +119,9 @@ module tb_walker;
   int in_flight[NUM_JOBS];
   int waiting[NUM_JOBS];
   bit job_read_line[logic [63:0]];
+  // highest table byte that a job may read, below its appended positions
+  logic [63:0] table_limit[NUM_JOBS];
+  int bypass_records;
   int next_fault_page;
   int passed;
   int failed;
@@ -224,6 +229,8 @@ module tb_walker;
     part_info_t info;
     int first;
     int tokens;
+    int cut;
+    int next_pos;
     first = index * cfg.part_len;
     tokens = (cfg.len - first < cfg.part_len) ? cfg.len - first : cfg.part_len;
     info.part = '0;
@@ -237,6 +244,7 @@ module tb_walker;
     info.part.job.kv_head = HEAD_W'(cfg.kv_head);
     info.part.job.qtok = QTOK_W'(cfg.qtok);
     info.part.job.len = LEN_W'(cfg.len);
+    info.part.job.append = cfg.append;
     info.part.job.table_ptr = cfg.table_ptr;
     info.part.job.query_ptr = 64'hDEAD_0000;
     info.part.job.cfg.part_len = LEN_W'(cfg.part_len);
@@ -251,7 +259,10 @@ module tb_walker;
     info.fault_addr = '0;
     info.killable = killable;
     info.closed = 1'b0;
-    for (int b = first / 16; b <= (first + tokens - 1) / 16; b++) begin
+    cut = cfg.append ? cfg.len - cfg.qtok : cfg.len;
+    table_limit[cfg.job] = (cut == 0) ? 64'd0 : entry_addr(cfg, (cut - 1) / 16) | 64'h3F;
+    next_pos = first;
+    while (next_pos < first + tokens) begin
       block_t record;
       logic [63:0] addr;
       logic [31:0] entry;
@@ -260,7 +271,28 @@ module tb_walker;
       int pos;
       int end_pos;
       int offset_bytes;
-      addr = entry_addr(cfg, b);
+      pos = next_pos;
+      end_pos = (first + tokens < 16 * (pos / 16) + 16) ? first + tokens : 16 * (pos / 16) + 16;
+      if (pos < cut && end_pos > cut) begin
+        end_pos = cut;
+      end
+      next_pos = end_pos;
+      if (pos >= cut) begin
+        record = '0;
+        record.job = JOB_W'(cfg.job);
+        record.fslot = slot;
+        record.pos = POS_W'(pos);
+        record.offset = 4'(pos % 16);
+        record.tokens = 5'(end_pos - pos);
+        record.mask_base = LEN_W'(cfg.len - cfg.qtok);
+        record.qtok = QTOK_W'(cfg.qtok);
+        record.bypass = 1'b1;
+        record.last = end_pos == first + tokens;
+        expected.push_back(record);
+        info.exp_count++;
+        continue;
+      end
+      addr = entry_addr(cfg, pos / 16);
       if (error_at.exists({addr[63:6], 6'b0})) begin
         info.has_fault = 1'b1;
         info.fault_status = ST_READ_ERROR;
@@ -288,8 +320,6 @@ module tb_walker;
         info.fault_addr = valid_scale(read_word(pair)) ? pair + 4 : pair;
         break;
       end
-      pos = (first > 16 * b) ? first : 16 * b;
-      end_pos = (first + tokens < 16 * b + 16) ? first + tokens : 16 * b + 16;
       record = '0;
       record.job = JOB_W'(cfg.job);
       record.fslot = slot;
@@ -342,6 +372,7 @@ module tb_walker;
     cfg.pool_base = {20'h12345, 33'($urandom), 11'b0};
     cfg.scale_base = {24'h00ABCD, 34'($urandom) & 34'h3_FF00_0000, 6'b0};
     cfg.pool_pages = POOL_PAGES_DEFAULT;
+    cfg.append = 1'b0;
     return cfg;
   endfunction
 
@@ -383,7 +414,7 @@ module tb_walker;
       end
       if (part_if.valid && !part_if.ready) begin
         part_if.valid <= 1'b1;
-      end else if (to_issue.size() != 0 && $urandom_range(99) < 80) begin
+      end else if (to_issue.size() != 0 && (present_now || $urandom_range(99) < 80)) begin
         part_if.valid <= 1'b1;
         part_if.part  <= parts[to_issue[0]].part;
       end else begin
@@ -457,8 +488,12 @@ module tb_walker;
       check(record == want, $sformatf(
             "record %0d of partition %0d: got %p expected %p", record_index, id, record, want));
       line = info.part.job.table_ptr + 64'(record.pos[POS_W-1:4]) * 64'd4;
-      check(job_read_line.exists({record.job, line[63:6]}), $sformatf(
-            "block of job %0d used table line %h without reading it", record.job, line));
+      if (record.bypass) begin
+        bypass_records++;
+      end else begin
+        check(job_read_line.exists({record.job, line[63:6]}), $sformatf(
+              "block of job %0d used table line %h without reading it", record.job, line));
+      end
       record_index++;
       if (record.last) begin
         check(!info.has_fault || info.killable, "fault expected before the last block");
@@ -503,6 +538,11 @@ module tb_walker;
     end else begin
       if (table_if.req_valid && table_if.req_ready) begin
         job_read_line[{table_if.req_job, table_if.req_addr[63:6]}] = 1'b1;
+        check(table_if.req_addr <= table_limit[table_if.req_job], $sformatf(
+              "job %0d read table line %h, beyond its last position before L - n",
+              table_if.req_job,
+              table_if.req_addr
+              ));
         check(!table_if.req_narrow && table_if.req_beats_m1 == '0 && !table_if.req_check,
               "a table read is one unchecked 64-byte beat");
       end
@@ -601,11 +641,13 @@ module tb_walker;
     cfg = random_cfg(50, 500);
     build_tables(cfg, FAULT_NONE, 0, 1'b1);
     add_job(cfg, 1'b0);
-    hold_reset = 1'b0;
+    present_now = 1'b1;
+    hold_reset  = 1'b0;
     @(posedge clk);
     @(negedge clk);
     check(rst_n && part_if.valid && part_if.ready,
           "partition taken in the first cycle after reset");
+    present_now = 1'b0;
     wait_idle();
   endtask
 
@@ -639,10 +681,45 @@ module tb_walker;
     wait_idle();
   endtask
 
+  // appended positions: straddling blocks, a page boundary at L - n, partitions of appended
+  // positions only, contexts shorter than n, and kills while they stream
+  task automatic run_bypass();
+    job_cfg_t cfg;
+    int lens[8];
+    int qtoks[8];
+    int part_lens[8];
+    lens = '{1, 4, 21, 32, 333, 4100, 4098, 700};
+    qtoks = '{1, 4, 3, 1, 4, 4, 4, 2};
+    part_lens = '{64, 64, 16, 16, 64, 4096, 4096, 1};
+    for (int k = 0; k < 8; k++) begin
+      cfg = random_cfg(40 + k, 100);
+      cfg.len = lens[k];
+      cfg.qtok = qtoks[k];
+      cfg.part_len = (part_lens[k] == 1) ? 16 * 43 + 2 : part_lens[k];
+      cfg.append = 1'b1;
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      add_job(cfg, 1'b0);
+    end
+    wait_idle();
+    for (int rep = 0; rep < 8; rep++) begin
+      cfg = random_cfg(50 + rep, 100);
+      cfg.len = 16 * $urandom_range(40, 4) + $urandom_range(15);
+      cfg.part_len = 16;
+      cfg.append = 1'b1;
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      add_job(cfg, 1'b1);
+      kill_job = 50 + rep;
+      kill_at  = cycle + longint'($urandom_range(400, 5));
+      wait_idle();
+    end
+    check(bypass_records >= 9, $sformatf("bypass: %0d bypass records", bypass_records));
+  endtask
+
   initial begin
     job_cfg_t cfg;
     void'($urandom(SEED_WALKER_MIXED));
     hold_reset = 1'b1;
+    present_now = 1'b0;
     kill_job = -1;
     kill_clear = 1'b0;
     kill_at = 0;
@@ -661,6 +738,10 @@ module tb_walker;
     seen_record = 1'b0;
     starve_cycles = 0;
     kill_records = 0;
+    bypass_records = 0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      table_limit[j] = '1;
+    end
     hub_outstanding = 16;
     set_memory(50, 167, 80, 10);
     for (int j = 0; j < NUM_JOBS; j++) begin
@@ -696,6 +777,9 @@ module tb_walker;
     // every fault kind
     run_faults();
     $display("tb_walker: faults done, %0d checks", passed);
+
+    run_bypass();
+    $display("tb_walker: bypass done, %0d bypass records", bypass_records);
 
     // a rewritten block table is seen by the next job with the same id and table
     cfg = random_cfg(5, 100);
@@ -769,6 +853,7 @@ module tb_walker;
         bit killable;
         job = 32 + j;
         cfg = random_cfg(job, 2500);
+        cfg.append = $urandom_range(99) < 50;
         killable = $urandom_range(99) < 20;
         fault = (killable || $urandom_range(99) < 60) ? FAULT_NONE :
             fault_e'($urandom_range(FAULT_SCALE_READ, FAULT_INVALID));
