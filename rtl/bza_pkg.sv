@@ -262,8 +262,6 @@ package bza_pkg;
     logic [POS_W-1:0]   pos;
     logic [3:0]         offset;
     logic [4:0]         tokens;
-    logic [FP32_W-1:0]  k_scale;
-    logic [FP32_W-1:0]  v_scale;
     logic [LEN_W-1:0]   mask_base;
     logic [QTOK_W-1:0]  qtok;
     logic               bypass;

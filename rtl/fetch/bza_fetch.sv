@@ -51,6 +51,7 @@ module bza_fetch
   kv_block_t blk;
   logic blk_pop;
   logic [FETCH_SLOTS-1:0] poisoned;
+  scale_t scale;
   logic part_end;
   logic [FSLOT_W-1:0] part_end_fslot;
 
@@ -115,6 +116,10 @@ module bza_fetch
     );
   end
 
+  assign scale.k_scale = blocks.k_scale;
+  assign scale.v_scale = blocks.v_scale;
+  assign scale.bad = blocks.scale_bad;
+
   bza_kv_issue u_issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -154,6 +159,8 @@ module bza_fetch
       .blk(blk),
       .blk_pop(blk_pop),
       .poisoned(poisoned),
+      .scale_valid(blocks.scale_valid),
+      .scale(scale),
       .beats(beats),
       .release_valid(release_valid),
       .release_slot(release_slot),

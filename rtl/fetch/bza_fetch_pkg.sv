@@ -71,14 +71,20 @@ package bza_fetch_pkg;
     logic [TOKEN_IDX_W:0] tokens;
     logic [LEN_W-1:0]     mask_base;
     logic [QTOK_W-1:0]    qtok;
-    logic [FP32_W-1:0]    k_scale;
-    logic [FP32_W-1:0]    v_scale;
     logic                 last;
     logic                 bypass;
+    logic                 scaled;
     logic                 issued;
     logic [PAIR_W-1:0]    pair;
     logic [KV_SLOT_W-1:0] slot;
   } kv_block_t;
+
+  // scale pair of a memory block, from the walker
+  typedef struct packed {
+    logic [FP32_W-1:0] k_scale;
+    logic [FP32_W-1:0] v_scale;
+    logic              bad;
+  } scale_t;
 
   // token awaiting its V pull
   typedef struct packed {

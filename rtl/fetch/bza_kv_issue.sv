@@ -37,7 +37,9 @@ module bza_kv_issue
   /* verilator lint_off UNUSEDSIGNAL */
   block_t in;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic pair_q;
+  logic [PAIR_W-1:0] pair_q;
+  logic [PORT_PAIRS-1:0] pair_room;
+  logic [PAIR_W-1:0] pick;
   logic discard;
   logic skip;
   logic room;
@@ -100,8 +102,17 @@ module bza_kv_issue
   assign in = blocks.block;
   assign discard = in.fault || job_kill[in.job] || poisoned_q[in.fslot];
   assign skip = discard || in.bypass;
-  assign room = can_alloc[{pair_q, 1'b0}] && can_alloc[{pair_q, 1'b1}]
-      && !arq_full[{pair_q, 1'b0}] && !arq_full[{pair_q, 1'b1}];
+  if (PORT_PAIRS != 2) begin : g_pairs_check
+    $error("the pair choice is written for two port pairs");
+  end
+
+  // the pairs take turns, but a block goes to the other pair when its own has no free slot
+  for (genvar q = 0; q < PORT_PAIRS; q++) begin : g_pair
+    assign pair_room[q] = can_alloc[2*q] && can_alloc[2*q+1] && !arq_full[2*q] && !arq_full[2*q+1];
+  end
+
+  assign pick = pair_room[pair_q] ? pair_q : !pair_q;
+  assign room = pair_room[pick];
   assign blocks.ready = !blk_full && (skip || (!v_wait_q && room && !track_hold));
   assign accept = blocks.valid && blocks.ready;
   assign issue = accept && !skip;
@@ -133,22 +144,22 @@ module bza_kv_issue
     if (issue) begin
       v_job_q   <= in.job;
       v_fslot_q <= in.fslot;
-      v_pair_q  <= pair_q;
-      v_slot_q  <= alloc_slot[{pair_q, 1'b1}];
+      v_pair_q  <= pick;
+      v_slot_q  <= alloc_slot[{pick, 1'b1}];
       v_addr_q  <= in.v_addr;
       v_last_q  <= {in.v_addr[ADDR_W-1:PAGE_SHIFT], span_end};
       v_len_q   <= burst_len;
     end
   end
 
-  // the stripe counter advances on every record, so K of block b goes to port 2(b mod 2)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pair_q <= 1'b0;
-    end else if (accept) begin
-      pair_q <= !pair_q;
+      pair_q <= '0;
+    end else if (issue) begin
+      pair_q <= !pick;
     end
   end
+
 
   always_comb begin
     blk_push.job = in.job;
@@ -157,13 +168,12 @@ module bza_kv_issue
     blk_push.tokens = in.tokens;
     blk_push.mask_base = in.mask_base;
     blk_push.qtok = in.qtok;
-    blk_push.k_scale = in.k_scale;
-    blk_push.v_scale = in.v_scale;
     blk_push.last = in.last;
     blk_push.bypass = in.bypass;
+    blk_push.scaled = !in.fault && !in.bypass;
     blk_push.issued = !skip;
-    blk_push.pair = pair_q;
-    blk_push.slot = alloc_slot[{pair_q, 1'b0}];
+    blk_push.pair = pick;
+    blk_push.slot = alloc_slot[{pick, 1'b0}];
   end
 
   bza_fetch_fifo #(
@@ -186,7 +196,7 @@ module bza_kv_issue
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     localparam bit IS_V = (p % 2) == 1;
 
-    assign alloc[p] = issue && pair_q == PAIR_W'(p / 2);
+    assign alloc[p] = issue && pick == PAIR_W'(p / 2);
     if (IS_V) begin : g_v
       assign arq_push[p] = v_push && v_pair_q == PAIR_W'(p / 2);
       assign arq_in[p].ar.id = AXI_ID_W'(v_slot_q);

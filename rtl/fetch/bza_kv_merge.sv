@@ -8,6 +8,8 @@ module bza_kv_merge
     input kv_block_t blk,
     output logic blk_pop,
     input logic [FETCH_SLOTS-1:0] poisoned,
+    input logic scale_valid,
+    input scale_t scale,
     input logic [BEAT_COUNT_W-1:0] beats[NUM_PORTS][REORDER_SLOTS],
     output logic [NUM_PORTS-1:0] release_valid,
     output logic [KV_SLOT_W-1:0] release_slot,
@@ -28,6 +30,12 @@ module bza_kv_merge
   logic [TOKEN_IDX_W-1:0] token_q;
   logic started_q;
   logic killed_q;
+  logic bad_q;
+  scale_t scale_head;
+  logic scale_empty;
+  logic scale_here;
+  logic head_bad;
+  logic scale_pop;
   logic [CREDIT_W-1:0] query_credit_q;
   logic [CREDIT_W-1:0] drain_credit_q;
   logic [PORT_W-1:0] k_port;
@@ -83,16 +91,37 @@ module bza_kv_merge
   assign bypass.k_index = append_index;
   assign final_token = {1'b0, token_q} == blk.tokens - 1'b1;
   assign part_final = blk.last && final_token;
-  assign dead = poisoned[blk.fslot];
+  assign dead = poisoned[blk.fslot] || bad_q || head_bad;
+
+  // scale pairs, one per memory block; the block queue bounds them, so they need no ready
+  /* verilator lint_off PINCONNECTEMPTY */
+  bza_fetch_fifo #(
+      .WIDTH($bits(scale_t)),
+      .DEPTH(BLOCK_QUEUE_DEPTH)
+  ) u_scales (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(scale_valid),
+      .push_data(scale),
+      .pop(scale_pop),
+      .head(scale_head),
+      .empty(scale_empty),
+      .full()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign scale_here = !blk.scaled || !scale_empty;
+  assign head_bad = blk.scaled && !scale_empty && scale_head.bad;
+  assign scale_pop = blk_pop && blk.scaled;
 
   // credits
   assign query_ok = started_q || query_credit_q != '0;
   assign drain_ok = drain_credit_q != '0;
 
-  assign send = blk_valid && !dead && present && query_ok && (!part_final || drain_ok)
-      && !pull_full;
+  assign send = blk_valid && !dead && present && scale_here && query_ok
+      && (!part_final || drain_ok) && !pull_full;
   assign kill_send = blk_valid && dead && !killed_q && query_ok && drain_ok;
-  assign discard = blk_valid && dead && (killed_q || kill_send);
+  assign discard = blk_valid && dead && (killed_q || kill_send) && scale_here;
   assign blk_pop = (send && final_token) || discard;
   assign take_query = (send || kill_send) && !started_q;
   assign take_drain = (send && part_final) || kill_send;
@@ -102,6 +131,7 @@ module bza_kv_merge
       token_q <= '0;
       started_q <= 1'b0;
       killed_q <= 1'b0;
+      bad_q <= 1'b0;
       query_credit_q <= '0;
       drain_credit_q <= CREDIT_W'(1);
     end else begin
@@ -113,7 +143,11 @@ module bza_kv_merge
       if (blk_pop && blk.last) begin
         started_q <= 1'b0;
         killed_q  <= 1'b0;
+        bad_q     <= 1'b0;
       end else begin
+        if (blk_valid && head_bad) begin
+          bad_q <= 1'b1;
+        end
         if (send || kill_send) begin
           started_q <= 1'b1;
         end
@@ -131,8 +165,8 @@ module bza_kv_merge
     tok_next.pos = blk.pos + POS_W'(token_q);
     tok_next.mask_base = blk.mask_base;
     tok_next.qtok = blk.qtok;
-    tok_next.k_scale = blk.bypass ? bypass.k_scale : blk.k_scale;
-    tok_next.v_scale = blk.bypass ? bypass.v_scale : blk.v_scale;
+    tok_next.k_scale = blk.bypass ? bypass.k_scale : scale_head.k_scale;
+    tok_next.v_scale = blk.bypass ? bypass.v_scale : scale_head.v_scale;
     tok_next.first = !started_q;
     tok_next.last = part_final || kill_send;
     tok_next.kill = kill_send;

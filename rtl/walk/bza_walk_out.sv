@@ -8,7 +8,9 @@ module bza_walk_out
     input logic  push_valid,
     input pend_t push_entry,
 
+    input logic [FETCH_SLOTS-1:0] slot_busy,
     input logic [FETCH_SLOTS-1:0] slot_ended,
+    input logic [FETCH_SLOTS-1:0] slot_closed,
     input logic [FETCH_SLOTS-1:0] slot_killed,
     input logic [JOB_W-1:0] slot_job[FETCH_SLOTS],
     input logic [FSLOT_W-1:0] slot_part_fslot[FETCH_SLOTS],
@@ -36,10 +38,12 @@ module bza_walk_out
   // pending blocks, in block order
   pend_t pend[PEND_DEPTH];
   logic [PEND_DEPTH-1:0] pend_done;
+  logic [PEND_DEPTH-1:0] pend_sent;
   logic [FP32_W-1:0] pend_k_scale[PEND_DEPTH];
   logic [FP32_W-1:0] pend_v_scale[PEND_DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] req_ptr;
+  logic [PTR_W-1:0] out_ptr;
   logic [PTR_W-1:0] rd_ptr;
 
   // outstanding scale reads, answered in request order
@@ -101,49 +105,89 @@ module bza_walk_out
   assign rsp_k_ok = valid_scale(rsp_pair[FP32_W-1-:9]);
   assign rsp_v_ok = valid_scale(rsp_pair[PAIR_W-1-:9]);
 
-  // output decision
+  // early delivery: a translated block goes to the KV issue before its scale pair returns
+  logic [PEND_W-1:0] out_index;
+  // the table address is read at retirement, the page address at delivery
+  /* verilator lint_off UNUSEDSIGNAL */
+  pend_t out_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic out_pending;
+  logic out_free;
+  logic close_due;
+  logic early;
+  logic [FSLOT_W-1:0] out_slot_q;
+  logic out_entry_q;
+  logic [PEND_W-1:0] out_entry_index_q;
+  logic [FSLOT_W-1:0] record_slot_q;
+  logic taken;
+
+  assign out_index = out_ptr[PEND_W-1:0];
+  assign out_head = pend[out_index];
+  assign out_pending = out_ptr != wr_ptr;
+  assign out_free = !blocks.valid || blocks.ready;
+  assign taken = blocks.valid && blocks.ready;
+
+  // a partition ended by a scale fault after some of its blocks went out still needs its closing
+  // record, and nothing of a later partition may pass it
+  assign close_due = slot_busy[out_slot_q] && slot_ended[out_slot_q] && !slot_closed[out_slot_q]
+      && !(blocks.valid && blocks.block.last && record_slot_q == out_slot_q);
+
+  assign early = out_pending && out_head.status == WS_OK && !slot_ended[out_head.slot] &&
+      !slot_killed[out_head.slot] && !close_due && out_free;
+
+  // retirement in block order
   logic [PEND_W-1:0] head_index;
+  /* verilator lint_off UNUSEDSIGNAL */
   pend_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic head_pending;
   logic [FSLOT_W-1:0] head_slot;
   logic head_done;
+  logic head_sent;
   logic head_kill;
-  logic out_free;
+  logic head_bad;
+  logic at_out;
   logic err_free;
   logic drop;
   logic end_kill;
   logic end_fault;
-  logic deliver;
-  logic [FSLOT_W-1:0] out_slot;
+  logic retire_sent;
+  logic scale_fault;
+  logic close;
 
   assign head_index = rd_ptr[PEND_W-1:0];
   assign head = pend[head_index];
   assign head_pending = rd_ptr != req_ptr;
   assign head_slot = head.slot;
   assign head_done = pend_done[head_index];
+  assign head_sent = pend_sent[head_index];
   assign head_kill = slot_killed[head_slot] || head.status == WS_KILL;
-  assign out_free = !blocks.valid || blocks.ready;
+  assign head_bad = head.status != WS_OK;
+  assign at_out = rd_ptr == out_ptr;
   assign err_free = !err.valid || err.ready;
 
-  assign drop = head_pending && slot_ended[head_slot] && head_done;
-  assign end_kill = head_pending && !slot_ended[head_slot] && head_kill && out_free;
-  assign end_fault = head_pending && !slot_ended[head_slot] && !head_kill && head_done &&
-      head.status != WS_OK && out_free && err_free;
-  assign deliver = head_pending && !slot_ended[head_slot] && !head_kill && head_done &&
-      head.status == WS_OK && out_free;
+  assign retire_sent = head_pending && head_sent && head_done && (!scale_fault || err_free);
+  assign scale_fault = head_bad && !slot_ended[head_slot] && !slot_killed[head_slot];
+
+  assign drop = at_out && head_pending && !head_sent && slot_ended[head_slot] && head_done;
+  assign end_kill = at_out && head_pending && !head_sent && !slot_ended[head_slot] &&
+      head_kill && !close_due && out_free;
+  assign end_fault = at_out && head_pending && !head_sent && !slot_ended[head_slot] &&
+      !head_kill && head_done && head_bad && !close_due && out_free && err_free;
+  assign close = close_due && out_free;
 
   // a killed block that still waits for its scale pair is dropped once the pair arrives
-  assign pop_valid = drop || deliver || end_fault || (end_kill && head_done);
+  assign pop_valid = drop || (end_kill && head_done) || end_fault || retire_sent;
   assign pop_slot = head_slot;
 
   always_comb begin
     ended_set  = '0;
     closed_set = '0;
-    if (end_kill || end_fault || (deliver && head.last)) begin
+    if (end_kill || end_fault || (retire_sent && scale_fault)) begin
       ended_set[head_slot] = 1'b1;
     end
-    if (blocks.valid && blocks.ready && blocks.block.last) begin
-      closed_set[out_slot] = 1'b1;
+    if (taken && blocks.block.last) begin
+      closed_set[record_slot_q] = 1'b1;
     end
   end
 
@@ -152,6 +196,7 @@ module bza_walk_out
     if (!rst_n) begin
       wr_ptr  <= '0;
       req_ptr <= '0;
+      out_ptr <= '0;
       rd_ptr  <= '0;
       tag_wr  <= '0;
       tag_rd  <= '0;
@@ -161,6 +206,9 @@ module bza_walk_out
       end
       if (request_load || request_skip) begin
         req_ptr <= req_ptr + 1'b1;
+      end
+      if (early || (pop_valid && at_out)) begin
+        out_ptr <= out_ptr + 1'b1;
       end
       if (pop_valid) begin
         rd_ptr <= rd_ptr + 1'b1;
@@ -178,15 +226,20 @@ module bza_walk_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_done <= '0;
+      pend_sent <= '0;
     end else begin
       if (push_valid) begin
         pend_done[wr_ptr[PEND_W-1:0]] <= push_entry.status != WS_OK;
+        pend_sent[wr_ptr[PEND_W-1:0]] <= 1'b0;
       end
       if (request_skip) begin
         pend_done[req_index] <= 1'b1;
       end
       if (scale_rd.rsp_valid) begin
         pend_done[rsp_index] <= 1'b1;
+      end
+      if (taken && out_entry_q) begin
+        pend_sent[out_entry_index_q] <= 1'b1;
       end
     end
   end
@@ -214,61 +267,92 @@ module bza_walk_out
   end
 
   // block records
+  logic load;
+  logic [FSLOT_W-1:0] load_slot;
+
+  assign load = early || end_kill || end_fault || close;
+  assign load_slot = close ? out_slot_q : early ? out_head.slot : head_slot;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blocks.valid <= 1'b0;
-    end else if (out_free) begin
-      blocks.valid <= end_kill || end_fault || deliver;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_free && (end_kill || end_fault || deliver)) begin
-      out_slot <= head_slot;
-      blocks.block.job <= slot_job[head_slot];
-      blocks.block.fslot <= slot_part_fslot[head_slot];
-      blocks.block.pos <= head.pos;
-      blocks.block.offset <= head.offset;
-      blocks.block.mask_base <= slot_mask_base[head_slot];
-      blocks.block.qtok <= slot_qtok[head_slot];
-      blocks.block.last <= head.last || !deliver;
-      blocks.block.fault <= !deliver;
-      blocks.block.bypass <= deliver && head.bypass;
-      if (deliver && head.bypass) begin
-        blocks.block.k_addr  <= '0;
-        blocks.block.v_addr  <= '0;
-        blocks.block.tokens  <= head.tokens;
-        blocks.block.k_scale <= '0;
-        blocks.block.v_scale <= '0;
-      end else if (deliver) begin
-        blocks.block.k_addr <= head.k_addr;
-        blocks.block.v_addr <= {
-          head.k_addr[ADDR_W-1:PAGE_SHIFT] + 1'b1, head.k_addr[PAGE_SHIFT-1:0]
-        };
-        blocks.block.tokens <= head.tokens;
-        blocks.block.k_scale <= pend_k_scale[head_index];
-        blocks.block.v_scale <= pend_v_scale[head_index];
-      end else begin
-        blocks.block.k_addr  <= '0;
-        blocks.block.v_addr  <= '0;
-        blocks.block.tokens  <= '0;
-        blocks.block.k_scale <= '0;
-        blocks.block.v_scale <= '0;
+      out_slot_q   <= '0;
+      out_entry_q  <= 1'b0;
+    end else begin
+      if (out_free) begin
+        blocks.valid <= load;
+        out_entry_q  <= early;
+      end
+      if (load && (close || end_kill || end_fault || out_head.last)) begin
+        out_slot_q <= out_slot_q + 1'b1;
       end
     end
   end
 
-  // fault report, once per partition
+  always_ff @(posedge clk) begin
+    if (load) begin
+      record_slot_q <= load_slot;
+      out_entry_index_q <= out_index;
+      blocks.block.job <= slot_job[load_slot];
+      blocks.block.fslot <= slot_part_fslot[load_slot];
+      blocks.block.mask_base <= slot_mask_base[load_slot];
+      blocks.block.qtok <= slot_qtok[load_slot];
+      blocks.block.last <= !early || out_head.last;
+      blocks.block.fault <= !early;
+      blocks.block.bypass <= early && out_head.bypass;
+      if (early && !out_head.bypass) begin
+        blocks.block.k_addr <= out_head.k_addr;
+        blocks.block.v_addr <= {
+          out_head.k_addr[ADDR_W-1:PAGE_SHIFT] + 1'b1, out_head.k_addr[PAGE_SHIFT-1:0]
+        };
+      end else begin
+        blocks.block.k_addr <= '0;
+        blocks.block.v_addr <= '0;
+      end
+      if (early) begin
+        blocks.block.pos <= out_head.pos;
+        blocks.block.offset <= out_head.offset;
+        blocks.block.tokens <= out_head.tokens;
+      end else begin
+        blocks.block.pos <= close ? '0 : head.pos;
+        blocks.block.offset <= close ? '0 : head.offset;
+        blocks.block.tokens <= '0;
+      end
+    end
+  end
+
+  // scale pairs follow their records in record order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err.valid <= 1'b0;
-    end else if (err_free) begin
-      err.valid <= end_fault;
+      blocks.scale_valid <= 1'b0;
+    end else begin
+      blocks.scale_valid <= retire_sent && !head.bypass;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (end_fault) begin
+    if (retire_sent) begin
+      blocks.k_scale   <= pend_k_scale[head_index];
+      blocks.v_scale   <= pend_v_scale[head_index];
+      blocks.scale_bad <= head_bad;
+    end
+  end
+
+  // fault report, once per partition
+  logic report;
+
+  assign report = end_fault || (retire_sent && scale_fault);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.valid <= 1'b0;
+    end else if (err_free) begin
+      err.valid <= report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report) begin
       err.job  <= slot_job[head_slot];
       err.addr <= head.meta_addr;
       case (head.status)

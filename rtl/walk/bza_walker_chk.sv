@@ -10,6 +10,7 @@ module bza_walker_chk
     input logic block_valid,
     input logic block_ready,
     input block_t block,
+    input logic scale_valid,
     input logic table_req_valid,
     input logic table_req_ready,
     input logic [ADDR_W-1:0] table_req_addr,
@@ -69,6 +70,21 @@ module bza_walker_chk
                    LEN_W'(block.pos) >= block.mask_base && block.k_addr == '0);
   assert property (block_valid && !block.fault |-> block.offset == block.pos[3:0]);
 
+  // a scale pair never runs ahead of its taken record
+  logic [PEND_W+1:0] scales_owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scales_owed_q <= '0;
+    end else begin
+      scales_owed_q <= scales_owed_q +
+          (PEND_W + 2)'(block_valid && block_ready && !block.fault && !block.bypass) -
+          (PEND_W + 2)'(scale_valid);
+    end
+  end
+
+  assert property (scale_valid |-> scales_owed_q != '0);
+
   // one closing record per partition
   for (genvar s = 0; s < FETCH_SLOTS; s++) begin : g_slot
     assert property (closed_set[s] |-> slot_busy[s] && !slot_closed[s]);
@@ -95,6 +111,7 @@ bind bza_walker bza_walker_chk u_chk (
     .block_valid    (blocks.valid),
     .block_ready    (blocks.ready),
     .block          (blocks.block),
+    .scale_valid    (blocks.scale_valid),
     .table_req_valid(table_rd.req_valid),
     .table_req_ready(table_rd.req_ready),
     .table_req_addr (table_rd.req_addr),

@@ -25,6 +25,7 @@ module tb_fetch;
   localparam longint unsigned SEED_BYPASS = 64'h0000_5EED_0000_000F;
   localparam longint unsigned SEED_BYPASS_KILL = 64'h0000_5EED_0000_0010;
   localparam longint unsigned SEED_TRACKER = 64'h0000_5EED_0000_0011;
+  localparam longint unsigned SEED_SCALE_FAULT = 64'h0000_5EED_0000_0012;
   localparam logic [ADDR_W-1:0] BYPASS_BASE = 64'h0000_0030_0000_0000;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -222,6 +223,7 @@ module tb_fetch;
     int unsigned qtok;
     int unsigned mask_base;
     int fault_block;
+    int bad_scale_block;
     int kill_at;
     bit walker_stops;
     int err_token;
@@ -255,6 +257,7 @@ module tb_fetch;
       qtok = rng.range(1, MAX_QTOK);
       mask_base = rng.range(0, 200000);
       fault_block = -1;
+      bad_scale_block = -1;
       kill_at = -1;
       walker_stops = 1'b0;
       err_token = -1;
@@ -337,7 +340,7 @@ module tb_fetch;
     endfunction
 
     function automatic bit must_kill();
-      return fault_block >= 0 || err_token >= 0 || kill_at == 0;
+      return fault_block >= 0 || bad_scale_block >= 0 || err_token >= 0 || kill_at == 0;
     endfunction
 
     function automatic bit may_kill();
@@ -372,12 +375,33 @@ module tb_fetch;
   int unsigned err_ready_pct;
   int unsigned react_pct;
   int unsigned bypass_pct;
+  int unsigned bad_scale_pct;
   int unsigned bypass_delay_max;
 
   // block driver
   logic block_valid_q;
   block_t block_q;
-  int unsigned stripe;
+
+  // scale pairs, one per taken memory record, in record order
+  typedef struct {
+    longint unsigned due;
+    part_c part;
+    int unsigned block;
+  } scale_due_t;
+
+  scale_due_t scales[$];
+  logic scale_valid_q;
+  logic [FP32_W-1:0] scale_k_q;
+  logic [FP32_W-1:0] scale_v_q;
+  logic scale_bad_q;
+  int unsigned scale_delay_max;
+  int unsigned bad_scales;
+  random_source scale_rng;
+
+  assign blocks_if.scale_valid = scale_valid_q;
+  assign blocks_if.k_scale = scale_k_q;
+  assign blocks_if.v_scale = scale_v_q;
+  assign blocks_if.scale_bad = scale_bad_q;
 
   // compute side
   v_expect_t pulls[$];
@@ -414,6 +438,7 @@ module tb_fetch;
   // scoreboard state that a reset clears, in step with the design
   function automatic void clear_state();
     plans.delete();
+    scales.delete();
     pulls.delete();
     v_checks.delete();
     frees_due.delete();
@@ -423,7 +448,6 @@ module tb_fetch;
     for (int f = 0; f < FETCH_SLOTS; f++) begin
       fslot_busy[f] = 1'b0;
     end
-    stripe = 0;
     parts_started = 0;
     commits_sent = 0;
     firsts_seen = 0;
@@ -462,12 +486,36 @@ module tb_fetch;
       b.tokens = 5'(p.blk_tokens[index]);
       b.k_addr = page_addr(p.uid, index, 1'b0) + ADDR_W'(TOKEN_BYTES * offset);
       b.v_addr = page_addr(p.uid, index, 1'b1) + ADDR_W'(TOKEN_BYTES * offset);
-      b.k_scale = p.blk_k_scale[index];
-      b.v_scale = p.blk_v_scale[index];
       b.last = index == p.blocks() - 1;
     end
     block_q <= b;
     block_valid_q <= 1'b1;
+  endfunction
+
+  // A bad pair ends the partition. Like the walker, the bench then closes it with a fault record
+  // unless its last record was already presented.
+  function automatic void drive_scales();
+    scale_due_t entry;
+    part_c p;
+    scale_valid_q <= 1'b0;
+    if (scales.size() == 0 || scales[0].due > cycle) begin
+      return;
+    end
+    entry = scales.pop_front();
+    p = entry.part;
+    scale_valid_q <= 1'b1;
+    scale_k_q <= p.blk_k_scale[entry.block];
+    scale_v_q <= p.blk_v_scale[entry.block];
+    scale_bad_q <= int'(entry.block) == p.bad_scale_block;
+    if (int'(entry.block) == p.bad_scale_block) begin
+      bad_scales++;
+      if (p.fault_block < 0) begin
+        p.fault_block = int'(p.accepted) + ((block_valid_q && plans[drive_index] == p) ? 1 : 0);
+        if (p.fault_block >= int'(p.blocks())) begin
+          p.fault_block = -1;
+        end
+      end
+    end
   endfunction
 
   function automatic void drive_blocks();
@@ -483,15 +531,16 @@ module tb_fetch;
         e.len = 2 * int'(block_q.tokens);
         e.uid = p.uid;
         e.issued = 1'b0;
-        e.port = 2 * (stripe % 2);
+        e.port = 0;
         kv_bursts[block_q.k_addr] = e;
-        e.port = 2 * (stripe % 2) + 1;
+        e.port = 1;
         kv_bursts[block_q.v_addr] = e;
+        scales.push_back('{due: cycle + 64'(scale_rng.range(0, scale_delay_max)), part: p,
+                         block: p.accepted});
       end
       if (block_q.fault && !poison_time.exists(p.uid)) begin
         poison_time[p.uid] = $time - 64'(CLOCK_PERIOD);
       end
-      stripe++;
       p.accepted++;
       if (block_q.last) begin
         drive_index++;
@@ -694,6 +743,7 @@ module tb_fetch;
       query_commit <= 1'b0;
       drain_free <= 1'b0;
       job_kill <= '0;
+      scale_valid_q <= 1'b0;
       if (reset_left == 0) begin
         // the first cycle after reset already carries traffic
         rst_n <= 1'b1;
@@ -724,6 +774,7 @@ module tb_fetch;
       check_tracker();
       kv_beat_pulses += longint'($countones(kv_beat));
       queued_drops += $countones(u_dut.u_issue.drop_valid);
+      drive_scales();
       drive_blocks();
       drive_compute();
       for (int i = 0; i < NUM_READ_CHECKS; i++) begin
@@ -774,6 +825,9 @@ module tb_fetch;
       end else if (kind < fault_pct + kill_pct) begin
         p.kill_at = int'(rng.range(0, p.tokens - 1));
         p.walker_stops = rng.pct(50);
+      end else if (kind >= 100 - bad_scale_pct && p.mem_blocks() != 0) begin
+        p.bad_scale_block = int'(rng.range(0, p.mem_blocks() - 1));
+        p.clean_tokens = p.tokens_before(p.bad_scale_block);
       end else if (kind < fault_pct + kill_pct + error_pct) begin
         block = rng.range(0, p.mem_blocks() - 1);
         p.walker_stops = rng.pct(50);
@@ -808,8 +862,12 @@ module tb_fetch;
     react_pct = 0;
     bypass_pct = 0;
     bypass_delay_max = 0;
+    scale_delay_max = 0;
+    bad_scale_pct = 0;
+    bad_scales = 0;
     hold_pct = 0;
     hold_rng = new(seed, 7);
+    scale_rng = new(seed, 8);
     meta_hold_mask = '0;
     kv_range_hold = 1'b0;
     meta_held_cycles = 0;
@@ -840,7 +898,7 @@ module tb_fetch;
   endfunction
 
   function automatic bit settled();
-    return retire_index == plans.size() && pulls.size() == 0 && v_checks.size() == 0
+    return retire_index == plans.size() && scales.size() == 0 && pulls.size() == 0 && v_checks.size() == 0
         && frees_due.size() == 0 && meta_done();
   endfunction
 
@@ -1149,6 +1207,22 @@ module tb_fetch;
     check(kills_seen >= 3, $sformatf("bypass kill: %0d kill tokens", kills_seen));
   endtask
 
+  // scale pairs arrive well after their blocks, and some are bad
+  task automatic run_scale_faults();
+    configure(SEED_SCALE_FAULT);
+    mem_lat_min = 20;
+    mem_lat_max = 120;
+    mem_interleave = 1'b1;
+    scale_delay_max = 150;
+    bad_scale_pct = 30;
+    bypass_pct = 20;
+    bypass_delay_max = 50;
+    v_delay = 7;
+    add_random_parts(100, 150, 5, 10, 10);
+    finish_scenario("scale faults");
+    check(bad_scales > 15, $sformatf("scale faults: only %0d bad scale pairs", bad_scales));
+  endtask
+
   task automatic run_walker_fault();
     configure(SEED_WALKER_FAULT);
     mem_interleave = 1'b1;
@@ -1222,6 +1296,7 @@ module tb_fetch;
     run_tracker();
     run_bypass();
     run_bypass_kill();
+    run_scale_faults();
     run_throughput("throughput", SEED_THROUGHPUT, 8, 2048, 0, RATE_FLOOR);
     run_throughput("throughput stalled", SEED_THROUGHPUT_STALL, 8, 2048, 10, RATE_FLOOR_STALL);
     run_throughput("short partitions", SEED_SHORT_JOBS, 64, 128, 0, RATE_FLOOR_SHORT);

@@ -75,8 +75,10 @@ module tb_fetch_axi_mem
         check(!e.issued, $sformatf("KV burst at %h issued twice", b.addr));
         check(e.len == b.len + 1, $sformatf(
               "KV burst at %h has %0d beats, expected %0d", b.addr, b.len + 1, e.len));
-        check(e.port == PORT, $sformatf(
-              "KV burst at %h on port %0d, expected %0d", b.addr, PORT, e.port));
+        check(
+            e.port == PORT % 2, $sformatf(
+            "KV burst at %h on port %0d, a %s port expected", b.addr, PORT, e.port != 0 ? "V" : "K"
+            ));
         e.issued = 1'b1;
         kv_bursts[b.addr] = e;
         kv_issued[e.uid] = kv_issued[e.uid] + 1;

@@ -106,7 +106,7 @@ package tb_fetch_pkg;
   int err_beat[logic [ADDR_W-1:0]];
   logic [1:0] err_resp[logic [ADDR_W-1:0]];
 
-  // KV bursts the testbench expects, by burst address
+  // KV bursts the testbench expects, by burst address (port 0 for K, 1 for V)
   typedef struct {
     int unsigned len;
     int unsigned port;

@@ -44,7 +44,17 @@ module tb_walker;
     logic [63:0] fault_addr;
     bit killable;
     bit closed;
+    // a bad scale pair is found after its block went out, and later blocks may follow it
+    bit scale_fault;
+    int fault_index;
   } part_info_t;
+
+  typedef struct {
+    bit care;
+    logic [31:0] k_scale;
+    logic [31:0] v_scale;
+    bit bad;
+  } scale_rec_t;
 
   typedef struct {
     logic [JOB_W-1:0] job;
@@ -110,6 +120,10 @@ module tb_walker;
   // scoreboard state
   part_info_t parts[$];
   block_t expected[$];
+  logic [31:0] expected_k[$];
+  logic [31:0] expected_v[$];
+  scale_rec_t scale_expect[$];
+  int scale_entries;
   int to_issue[$];
   int issued[$];
   err_rec_t expected_err[$];
@@ -259,6 +273,8 @@ module tb_walker;
     info.fault_addr = '0;
     info.killable = killable;
     info.closed = 1'b0;
+    info.scale_fault = 1'b0;
+    info.fault_index = -1;
     cut = cfg.append ? cfg.len - cfg.qtok : cfg.len;
     table_limit[cfg.job] = (cut == 0) ? 64'd0 : entry_addr(cfg, (cut - 1) / 16) | 64'h3F;
     next_pos = first;
@@ -289,6 +305,8 @@ module tb_walker;
         record.bypass = 1'b1;
         record.last = end_pos == first + tokens;
         expected.push_back(record);
+        expected_k.push_back('0);
+        expected_v.push_back('0);
         info.exp_count++;
         continue;
       end
@@ -308,17 +326,23 @@ module tb_walker;
       end
       page = entry + 32'(2 * cfg.kv_head);
       pair = cfg.scale_base + 64'(4 * page);
-      if (error_at.exists(pair)) begin
+      if (!info.has_fault && error_at.exists(pair)) begin
         info.has_fault = 1'b1;
+        info.scale_fault = 1'b1;
+        info.fault_index = info.exp_count;
         info.fault_status = ST_READ_ERROR;
         info.fault_addr = pair;
-        break;
       end
-      if (!valid_scale(read_word(pair)) || !valid_scale(read_word(pair + 4))) begin
+      if (!info.has_fault && (!valid_scale(
+              read_word(pair)
+          ) || !valid_scale(
+              read_word(pair + 4)
+          ))) begin
         info.has_fault = 1'b1;
+        info.scale_fault = 1'b1;
+        info.fault_index = info.exp_count;
         info.fault_status = ST_SCALE_FAULT;
         info.fault_addr = valid_scale(read_word(pair)) ? pair + 4 : pair;
-        break;
       end
       record = '0;
       record.job = JOB_W'(cfg.job);
@@ -329,12 +353,12 @@ module tb_walker;
       record.pos = POS_W'(pos);
       record.offset = 4'(pos % 16);
       record.tokens = 5'(end_pos - pos);
-      record.k_scale = read_word(pair);
-      record.v_scale = read_word(pair + 4);
       record.mask_base = LEN_W'(cfg.len - cfg.qtok);
       record.qtok = QTOK_W'(cfg.qtok);
       record.last = end_pos == first + tokens;
       expected.push_back(record);
+      expected_k.push_back(read_word(pair));
+      expected_v.push_back(read_word(pair + 4));
       info.exp_count++;
     end
     if (info.has_fault && !killable) begin
@@ -464,12 +488,21 @@ module tb_walker;
       check(record.last, "fault record carries last");
       if (info.has_fault && !info.killable) begin
         fault_records[info.fault_status]++;
-        check(record_index == info.exp_count, $sformatf(
-              "fault record at block %0d of partition %0d, expected %0d",
-              record_index,
-              id,
-              info.exp_count
-              ));
+        if (info.scale_fault) begin
+          check(record_index > info.fault_index && record_index < info.exp_count, $sformatf(
+                "closing record at block %0d of partition %0d, bad scale pair at block %0d",
+                record_index,
+                id,
+                info.fault_index
+                ));
+        end else begin
+          check(record_index == info.exp_count, $sformatf(
+                "fault record at block %0d of partition %0d, expected %0d",
+                record_index,
+                id,
+                info.exp_count
+                ));
+        end
       end else begin
         kill_records++;
         check(info.killable && record_index < info.exp_count, $sformatf(
@@ -491,18 +524,55 @@ module tb_walker;
       if (record.bypass) begin
         bypass_records++;
       end else begin
+        scale_rec_t entry;
+        entry.care = !info.killable && (!info.scale_fault || record_index <= info.fault_index);
+        entry.k_scale = expected_k[info.exp_first+record_index];
+        entry.v_scale = expected_v[info.exp_first+record_index];
+        entry.bad = info.scale_fault && record_index == info.fault_index;
+        scale_expect.push_back(entry);
         check(job_read_line.exists({record.job, line[63:6]}), $sformatf(
               "block of job %0d used table line %h without reading it", record.job, line));
       end
       record_index++;
       if (record.last) begin
-        check(!info.has_fault || info.killable, "fault expected before the last block");
+        check(!info.has_fault || info.killable || info.scale_fault,
+              "fault expected before the last block");
+        if (info.scale_fault && !info.killable) begin
+          fault_records[info.fault_status]++;
+        end
         parts[id].closed = 1'b1;
         record_part++;
         record_index = 0;
       end
     end
   endtask
+
+  // scale pairs, one per memory record in record order, never ahead of the record
+  always @(posedge clk) begin
+    if (rst_n && block_if.scale_valid) begin
+      scale_rec_t want;
+      scale_entries++;
+      if (scale_expect.size() == 0) begin
+        check(1'b0, "scale pair without a taken memory record");
+      end else begin
+        want = scale_expect.pop_front();
+        if (want.care) begin
+          check(
+              block_if.scale_bad == want.bad && (want.bad ||
+                block_if.k_scale == want.k_scale && block_if.v_scale == want.v_scale),
+              $sformatf(
+              "scale pair %h %h bad %0d, expected %h %h bad %0d",
+              block_if.k_scale,
+              block_if.v_scale,
+              block_if.scale_bad,
+              want.k_scale,
+              want.v_scale,
+              want.bad
+              ));
+        end
+      end
+    end
+  end
 
   // error reports
   always @(posedge clk) begin
@@ -596,6 +666,7 @@ module tb_walker;
     end
     repeat (20) @(posedge clk);
     check(expected_err.size() == 0, "every expected error was reported");
+    check(scale_expect.size() == 0, "every taken memory record got its scale pair");
     check(record_part == issued.size(), "every partition closed");
   endtask
 
@@ -628,6 +699,7 @@ module tb_walker;
     to_issue.delete();
     issued.delete();
     expected_err.delete();
+    scale_expect.delete();
     job_read_line.delete();
     record_part = 0;
     record_index = 0;
@@ -739,6 +811,7 @@ module tb_walker;
     starve_cycles = 0;
     kill_records = 0;
     bypass_records = 0;
+    scale_entries = 0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       table_limit[j] = '1;
     end
