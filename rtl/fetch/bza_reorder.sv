@@ -10,6 +10,7 @@ module bza_reorder
     input logic release_valid,
     input logic [KV_SLOT_W-1:0] release_slot,
     input logic [REORDER_SLOTS-1:0] busy,
+    output logic [REORDER_SLOTS-1:0] stale,
     input logic drop_valid,
     input logic [KV_SLOT_W-1:0] drop_slot,
     input logic beat_valid,
@@ -31,6 +32,7 @@ module bza_reorder
   logic [REORDER_SLOTS-1:0] valid_q;
   logic [REORDER_SLOTS-1:0] done_q;
   logic [REORDER_SLOTS-1:0] released_q;
+  logic [REORDER_SLOTS-1:0] stale_q;
   logic [BEAT_COUNT_W-1:0] beats_q[REORDER_SLOTS];
   logic free_now;
   logic [KV_SLOT_W-1:0] beat_slot;
@@ -44,8 +46,26 @@ module bza_reorder
   assign can_alloc = used < SLOT_COUNT_W'(REORDER_SLOTS);
   assign alloc_slot = head_q[KV_SLOT_W-1:0];
   assign tail_slot = tail_q[KV_SLOT_W-1:0];
-  assign free_now = valid_q[tail_slot] && done_q[tail_slot] && released_q[tail_slot]
-      && !busy[tail_slot];
+  // A V slot is freed before its last pulls. Its next burst takes the slot at once, and the read
+  // port holds back that burst's beats until the pulls are done, which the memory latency
+  // normally covers.
+  assign free_now = valid_q[tail_slot] && done_q[tail_slot] && released_q[tail_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      for (int s = 0; s < REORDER_SLOTS; s++) begin
+        if (alloc && alloc_slot == KV_SLOT_W'(s)) begin
+          stale_q[s] <= busy[s];
+        end else if (!busy[s]) begin
+          stale_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign stale = stale_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

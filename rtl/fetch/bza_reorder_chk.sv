@@ -19,6 +19,8 @@ module bza_reorder_chk
     input logic [REORDER_SLOTS-1:0] valid_q,
     input logic [REORDER_SLOTS-1:0] done_q,
     input logic [REORDER_SLOTS-1:0] released_q,
+    input logic [REORDER_SLOTS-1:0] stale_q,
+    input logic [REORDER_SLOTS-1:0] busy,
     input logic [BEAT_COUNT_W-1:0] beats_q[REORDER_SLOTS]
 );
 
@@ -47,9 +49,14 @@ module bza_reorder_chk
       drop_valid |-> valid_q[drop_slot] && !done_q[drop_slot] && beats_q[drop_slot] == '0)
   else $error("dropped burst already has data");
 
+  // the last V pulls of a slot may follow its release
   a_read_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> valid_q[rd_slot])
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> valid_q[rd_slot] || busy[rd_slot])
   else $error("read of a free slot");
+
+  a_beat_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> !stale_q[beat_slot])
+  else $error("beat written over rows still owed a V pull");
 
 endmodule
 
@@ -71,5 +78,7 @@ bind bza_reorder bza_reorder_chk u_chk (
     .valid_q(valid_q),
     .done_q(done_q),
     .released_q(released_q),
+    .stale_q(stale_q),
+    .busy(busy),
     .beats_q(beats_q)
 );

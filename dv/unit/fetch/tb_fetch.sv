@@ -26,6 +26,7 @@ module tb_fetch;
   localparam longint unsigned SEED_BYPASS_KILL = 64'h0000_5EED_0000_0010;
   localparam longint unsigned SEED_TRACKER = 64'h0000_5EED_0000_0011;
   localparam longint unsigned SEED_SCALE_FAULT = 64'h0000_5EED_0000_0012;
+  localparam longint unsigned SEED_SLOT_REUSE = 64'h0000_5EED_0000_0013;
   localparam logic [ADDR_W-1:0] BYPASS_BASE = 64'h0000_0030_0000_0000;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -421,6 +422,14 @@ module tb_fetch;
   longint unsigned last_token_cycle;
   longint unsigned scenario_tokens;
   int unsigned bypass_tokens;
+  // cycles in which a beat waited for the V pulls of its slot's previous burst
+  longint unsigned stale_stalls;
+
+  logic [NUM_PORTS-1:0] r_waiting;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wait
+    assign r_waiting[p] = axi_if[p].rvalid && !axi_if[p].rready;
+  end
 
   assign blocks_if.valid = block_valid_q;
   assign blocks_if.block = block_q;
@@ -772,6 +781,7 @@ module tb_fetch;
         on_error();
       end
       check_tracker();
+      stale_stalls += longint'($countones(r_waiting));
       kv_beat_pulses += longint'($countones(kv_beat));
       queued_drops += $countones(u_dut.u_issue.drop_valid);
       drive_scales();
@@ -873,6 +883,7 @@ module tb_fetch;
     meta_held_cycles = 0;
     kv_held_cycles = 0;
     bypass_tokens = 0;
+    stale_stalls = 0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       bypass_ready_at[j] = 0;
     end
@@ -1223,6 +1234,20 @@ module tb_fetch;
     check(bad_scales > 15, $sformatf("scale faults: only %0d bad scale pairs", bad_scales));
   endtask
 
+  // A V slot is reused while the compute path still pulls its last tokens. With a short memory
+  // latency the new burst's beats arrive first and must wait on the R channel.
+  task automatic run_slot_reuse();
+    configure(SEED_SLOT_REUSE);
+    mem_lat_min = 2;
+    mem_lat_max = 6;
+    mem_interleave = 1'b1;
+    v_delay = 60;
+    meta_target = 20;
+    add_random_parts(30, 300, 0, 10, 10);
+    finish_scenario("slot reuse");
+    check(stale_stalls > 100, $sformatf("slot reuse: beats waited %0d cycles", stale_stalls));
+  endtask
+
   task automatic run_walker_fault();
     configure(SEED_WALKER_FAULT);
     mem_interleave = 1'b1;
@@ -1297,6 +1322,7 @@ module tb_fetch;
     run_bypass();
     run_bypass_kill();
     run_scale_faults();
+    run_slot_reuse();
     run_throughput("throughput", SEED_THROUGHPUT, 8, 2048, 0, RATE_FLOOR);
     run_throughput("throughput stalled", SEED_THROUGHPUT_STALL, 8, 2048, 10, RATE_FLOOR_STALL);
     run_throughput("short partitions", SEED_SHORT_JOBS, 64, 128, 0, RATE_FLOOR_SHORT);
