@@ -1186,6 +1186,62 @@ void test_append_special_values() {
               k->data[1] == 0xFE && k->data[2] == 0x7E && k->data[3] == 0xFE,
           "464 rounds to 448 uncounted, larger values saturate and count");
   }
+  {
+    Scene scene;
+    const auto desc = scene.make(JobSpec{2, 0, 1, 35, true});
+    const uint32_t one[2] = {0x3F800000, 0x3F800000};
+    scene.memory.put(scale_pair_addr(scene, desc, 2), one);
+    const uint16_t values[4] = {0x43E0, 0xC3E0, 0x43E4, 0xC3E4};  // 448, -448, 456, -456
+    for (int i = 0; i < 4; i++) scene.memory.put(fields(desc).source_ptr + 2 * i, values[i]);
+    for (int i = 4; i < 256; i++) scene.memory.put<uint16_t>(fields(desc).source_ptr + 2 * i, 0x3F80);
+    const JobResult result = scene.run(desc);
+    const Write *k = find_write(result, k_page_addr(scene, desc, 2) + kTokenBytes * 2);
+    check(result.status == kOk && result.saturations == 0 && k != nullptr && k->data[0] == 0x7E &&
+              k->data[1] == 0xFE && k->data[2] == 0x7E && k->data[3] == 0xFE,
+          "448 and 456 store as 448 without a saturation");
+  }
+  {
+    // amax 2^-126 gives amax / 448 below the floor, so the scale is 2^-126 and R is 2^126
+    Scene scene;
+    const auto desc = scene.make(JobSpec{2, 0, 1, 49, true});
+    for (int i = 0; i < 256; i++) {
+      const uint16_t magnitude = i % 4 == 0 ? 0x0080 : i % 4 == 1 ? 0x0040 : i % 4 == 2 ? 0x0001 : 0x0000;
+      scene.memory.put<uint16_t>(fields(desc).source_ptr + 2 * i, magnitude | (i % 8 >= 4 ? 0x8000 : 0));
+    }
+    const JobResult result = scene.run(desc);
+    const Write *pair = find_write(result, scale_pair_addr(scene, desc, 3));
+    const Write *k = find_write(result, k_page_addr(scene, desc, 3));
+    const Write *v = find_write(result, k_page_addr(scene, desc, 3) + kPageBytes);
+    check(result.status == kOk && result.append_committed && pair != nullptr &&
+              load32(pair->data.data()) == 0x00800000 && load32(pair->data.data() + 4) == 0x00800000,
+          "tiny first token opens its page with scale 2^-126");
+    // 2^-126 * 2^126 = 1 (0x38), 2^-127 gives 0.5 (0x30), the subnormal 2^-133 gives 2^-7 (0x04)
+    const uint8_t want[8] = {0x38, 0x30, 0x04, 0x00, 0xB8, 0xB0, 0x84, 0x80};
+    bool codes = k != nullptr && v != nullptr;
+    for (int d = 0; codes && d < kHeadDim; d++)
+      codes = k->data[d] == want[d % 8] && v->data[d] == want[d % 8];
+    check(codes && result.saturations == 0, "tiny and subnormal source values quantize as they are");
+  }
+  {
+    // a subnormal source element in a page opened earlier with scale 1 rounds to a signed zero
+    Scene scene;
+    const auto desc = scene.make(JobSpec{2, 0, 1, 35, true});
+    const uint32_t one[2] = {0x3F800000, 0x3F800000};
+    scene.memory.put(scale_pair_addr(scene, desc, 2), one);
+    scene.memory.put<uint16_t>(fields(desc).source_ptr, 0x0001);
+    scene.memory.put<uint16_t>(fields(desc).source_ptr + 2, 0x8001);
+    const JobResult result = scene.run(desc);
+    const Write *k = find_write(result, k_page_addr(scene, desc, 2) + kTokenBytes * 2);
+    check(result.status == kOk && k != nullptr && k->data[0] == 0x00 && k->data[1] == 0x80,
+          "subnormal source values under scale 1 keep their sign as zero");
+  }
+  {
+    // a stored scale of 2^127 has the subnormal reciprocal 2^-127
+    check(reciprocal(0x7F000000) == 0x00400000, "reciprocal of 2^127 is the subnormal 2^-127");
+    bool saturated = true;
+    check(quantize_e4m3(0x7F60, reciprocal(0x7F000000), saturated) == 0x3E && !saturated,
+          "1.75 * 2^127 under a 2^127 scale stores 1.75");
+  }
 }
 
 void test_append_failures() {
