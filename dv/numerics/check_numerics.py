@@ -134,7 +134,7 @@ def check_float64(root):
     if np.any(beyond):
         explained = int(np.count_nonzero(beyond & (floored_errors <= 1.0)))
         print(f"  {explained} of the {int(np.count_nonzero(beyond))} elements beyond 1 ulp are within 1 ulp of "
-              "attention that drops tokens below the 2^-64 probability floor")
+              "attention that drops tokens below the 2^-320 probability floor")
 
     ok = worst <= 2.0 and within_one >= 0.999
     if not ok:
