@@ -43,6 +43,14 @@ bool AxiMemory::idle() const {
   return write_.bursts.empty() && write_.early.empty() && write_.responses.empty();
 }
 
+void AxiMemory::account(const std::array<int, kReadPorts> &states) {
+  for (int p = 0; p < kReadPorts; p++) {
+    PortStats &stats = ports_[p].stats;
+    stats.use[ports_[p].use]++;
+    if (ports_[p].use == kUseIdle) stats.idle_by_state[states[p] < 0 ? kFetchStates : states[p]]++;
+  }
+}
+
 void AxiMemory::clear_stats() {
   for (auto &port : ports_) port.stats = PortStats{};
   write_.beats = 0;
@@ -75,7 +83,9 @@ void AxiMemory::drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &wri
     port.arready = !port.rng.chance(config.ar_stall);
     in.arready = port.arready;
 
-    if (!port.presented.valid && !port.bursts.empty() && !port.rng.chance(config.r_stall)) {
+    port.withheld = false;
+    const bool stall = !port.presented.valid && !port.bursts.empty() && port.rng.chance(config.r_stall);
+    if (!port.presented.valid && !port.bursts.empty()) {
       std::vector<size_t> eligible;
       size_t chosen = port.bursts.size();
       for (size_t i = 0; i < port.bursts.size(); i++) {
@@ -88,7 +98,8 @@ void AxiMemory::drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &wri
         eligible.push_back(i);
         if (burst.id == port.current_id && burst.beat > 0) chosen = i;
       }
-      if (!eligible.empty()) {
+      port.withheld = stall && !eligible.empty();
+      if (!stall && !eligible.empty()) {
         if (chosen == port.bursts.size() || port.rng.chance(config.interleave))
           chosen = eligible[port.rng.range(0, eligible.size() - 1)];
         const ReadBurst &burst = port.bursts[chosen];
@@ -166,6 +177,11 @@ void AxiMemory::sample(const std::array<ReadPortOut, kReadPorts> &read, const Wr
   for (int p = 0; p < kReadPorts; p++) {
     ReadPort &port = ports_[p];
     const ReadPortOut &out = read[p];
+
+    if (port.presented.valid)
+      port.use = !out.rready ? kUseHeld : port.presented.id < 8 ? kUseKv : kUseMetadata;
+    else
+      port.use = port.withheld ? kUseStalled : kUseIdle;
 
     if (port.presented.valid && out.rready) {
       ReadBurst &burst = port.bursts[port.presented.index];

@@ -128,6 +128,13 @@ class AxiObserver {
   virtual void on_write_response(const WriteBurst &) {}
 };
 
+// what a read port's R channel did in one cycle
+enum RUse { kUseKv, kUseMetadata, kUseStalled, kUseHeld, kUseIdle, kRUses };
+
+// reasons that the fetch monitor gives for a port's KV burst issue, and a last
+// column for idle cycles in which it gave none
+constexpr int kFetchStates = 8;
+
 struct PortStats {
   uint64_t bursts = 0;
   uint64_t kv_beats = 0;
@@ -135,6 +142,8 @@ struct PortStats {
   uint64_t outstanding_sum = 0;
   int outstanding_max = 0;
   uint64_t cycles = 0;
+  std::array<uint64_t, kRUses> use{};
+  std::array<uint64_t, kFetchStates + 1> idle_by_state{};
 };
 
 class AxiMemory {
@@ -162,6 +171,8 @@ class AxiMemory {
   size_t writes_in_flight() const { return write_.bursts.size() + write_.responses.size(); }
   bool idle() const;
   const PortStats &stats(int port) const { return ports_[port].stats; }
+  // adds the cycle just sampled to the account, with the fetch state of each port (-1: none)
+  void account(const std::array<int, kReadPorts> &states);
   uint64_t write_beats() const { return write_.beats; }
   void clear_stats();
 
@@ -181,6 +192,8 @@ class AxiMemory {
     Presented presented;
     uint8_t current_id = 0xFF;
     bool arready = false;
+    bool withheld = false;
+    RUse use = kUseIdle;
     int rready_low = 0;
     PortStats stats;
   };

@@ -203,6 +203,9 @@ void Bench::edge() {
   context_->timeInc(1);
   cycle_ = now;
 
+  const auto fetch_states = fetch_reports.take();
+  if (!in_reset) axi.account(fetch_states);
+
   if (context_->errorCount() != assert_errors_) {
     assert_errors_ = context_->errorCount();
     TB_ERROR("assertion failed in the bound checkers (message above)");

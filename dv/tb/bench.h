@@ -8,6 +8,7 @@
 
 #include "axi_mem.h"
 #include "axil.h"
+#include "fetch_account.h"
 #include "memory.h"
 #include "report.h"
 #include "rng.h"
@@ -27,6 +28,7 @@ namespace tb {
 struct BenchOptions {
   bool trace = false;
   std::string trace_path = "build/tb/wave.fst";
+  std::string numerics_dir = "build/tb/numerics";
   int argc = 0;
   const char **argv = nullptr;
 };
@@ -73,6 +75,7 @@ class Bench {
   AxilDriver regs;
   Scoreboard sb;
   Software sw;
+  FetchReports fetch_reports;
   std::function<void()> on_cycle;
 
  private:

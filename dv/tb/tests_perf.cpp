@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "tests.h"
 
 namespace tb {
@@ -28,6 +30,52 @@ void report_ports(Bench &bench) {
   printf("  wr   %llu beats\n", static_cast<unsigned long long>(bench.axi.write_beats()));
 }
 
+// R-channel cycles of each port, and idle cycles by the fetch monitor's reason
+void report_account(const Bench &bench) {
+  static const char *const kUses[kRUses] = {"KV beat", "meta beat", "stalled", "held", "idle"};
+  static const char *const kStates[kFetchStates + 1] = {"issuing", "no slot", "meta limit", "no block", "scale wait",
+                                                        "credit", "no part", "tracker", "no report"};
+  PortStats total;
+  for (int p = 0; p < kReadPorts; p++) {
+    const PortStats &stats = bench.axi.stats(p);
+    for (int u = 0; u < kRUses; u++) total.use[u] += stats.use[u];
+    for (int s = 0; s <= kFetchStates; s++) total.idle_by_state[s] += stats.idle_by_state[s];
+  }
+  auto cycles_of = [](const PortStats &stats) {
+    uint64_t cycles = 0;
+    for (uint64_t count : stats.use) cycles += count;
+    return cycles;
+  };
+
+  printf("  R channel by cycle, ROWS=%d build\n  port ", Bench::rows());
+  for (const char *use : kUses) printf(" %17s", use);
+  printf("\n");
+  for (int p = 0; p <= kReadPorts; p++) {
+    const PortStats &stats = p < kReadPorts ? bench.axi.stats(p) : total;
+    const double cycles = static_cast<double>(std::max<uint64_t>(cycles_of(stats), 1));
+    if (p < kReadPorts)
+      printf("  rd%d  ", p);
+    else
+      printf("  all  ");
+    for (uint64_t count : stats.use)
+      printf(" %10llu %5.1f%%", static_cast<unsigned long long>(count), 100.0 * static_cast<double>(count) / cycles);
+    printf("\n");
+  }
+
+  printf("  idle cycles by fetch state\n  port ");
+  for (const char *state : kStates) printf(" %10s", state);
+  printf("\n");
+  for (int p = 0; p <= kReadPorts; p++) {
+    const PortStats &stats = p < kReadPorts ? bench.axi.stats(p) : total;
+    if (p < kReadPorts)
+      printf("  rd%d  ", p);
+    else
+      printf("  all  ");
+    for (uint64_t count : stats.idle_by_state) printf(" %10llu", static_cast<unsigned long long>(count));
+    printf("\n");
+  }
+}
+
 void report_rate(Bench &bench, const char *workload, int n, double target) {
   const Rate rate = measure(bench);
   const uint32_t counted = bench.read(reg::counter(reg::kKvTokens));
@@ -36,6 +84,7 @@ void report_rate(Bench &bench, const char *workload, int n, double target) {
          workload, n, Bench::rows(), rate.value(), target, static_cast<unsigned long long>(rate.tokens),
          static_cast<unsigned long long>(rate.cycles), counted);
   report_ports(bench);
+  report_account(bench);
   TB_CHECK(counted == rate.tokens, "KV token counter %u, %llu tokens read", counted,
            static_cast<unsigned long long>(rate.tokens));
   TB_CHECK(rate.value() >= target, "%s at %.3f tokens per cycle, target %.2f", workload, rate.value(), target);
@@ -103,9 +152,13 @@ uint64_t maximum_run(uint64_t seed, bool moving) {
   int step = 0;
   for (uint32_t pos = 64 + 8; pos < len; pos += 64, step++)
     strong_token(pos, moving ? 48.0 + 8.0 * step : 32.0);
+  bench.axi.clear_stats();
   bench.sw.run(desc, expect_ok());
   bench.sw.wait_done(kJobTimeout);
   const uint64_t cycles = bench.sb.last_record_cycle - bench.sb.first_doorbell_cycle;
+  printf("maximum %s mid-page:\n", moving ? "moving" : "fixed");
+  report_ports(bench);
+  report_account(bench);
   env.finish();
   return cycles;
 }
