@@ -67,6 +67,7 @@ void Scoreboard::ring_reset() {
 void Scoreboard::reset() {
   ring_reset();
   bursts_.clear();
+  sequences_ = bza_model::SequenceState{};
   for (auto &[index, job] : active_) {
     job->discarded = true;
     retired_.push_back(std::move(job));
@@ -74,8 +75,81 @@ void Scoreboard::reset() {
   active_.clear();
   for (auto it = regions_.begin(); it != regions_.end();)
     it = (it->second.job && it->second.job->discarded) ? regions_.erase(it) : std::next(it);
-  for (auto it = pending_.begin(); it != pending_.end();)
-    it = it->second.job->discarded ? pending_.erase(it) : std::next(it);
+  burst_appends_.clear();
+  for (auto it = append_lines_.begin(); it != append_lines_.end();) {
+    auto &writers = it->second.writers;
+    writers.erase(std::remove_if(writers.begin(), writers.end(), [](const AppendWriter &w) { return w.job->discarded; }),
+                  writers.end());
+    it = writers.empty() ? append_lines_.erase(it) : std::next(it);
+  }
+}
+
+void Scoreboard::add_append_line(uint64_t lo, uint64_t hi, Job &job) {
+  auto &line = append_lines_[lo];
+  line.end = hi;
+  line.writers.push_back(AppendWriter{&job, WriteState::Due});
+  job.append_keys.push_back(lo);
+}
+
+void Scoreboard::drop_append_writer(Job &job) {
+  for (uint64_t key : job.append_keys) {
+    const auto found = append_lines_.find(key);
+    if (found == append_lines_.end()) continue;
+    auto &writers = found->second.writers;
+    writers.erase(std::remove_if(writers.begin(), writers.end(), [&](const AppendWriter &w) { return w.job == &job; }),
+                  writers.end());
+    if (writers.empty()) append_lines_.erase(found);
+  }
+  job.append_keys.clear();
+}
+
+// The oldest writer that has not yet written a line owns the next write to it.
+// Every older writer must have its response by then.
+Job *Scoreboard::claim_append_write(uint64_t lo, uint64_t hi, uint64_t burst_serial) {
+  Job *owner = nullptr;
+  uint64_t covered = 0;
+  for (auto it = append_lines_.lower_bound(lo >= 64 ? lo - 64 : 0); it != append_lines_.end() && it->first < hi; ++it) {
+    if (it->second.end <= lo) continue;
+    covered += std::min(it->second.end, hi) - std::max(it->first, lo);
+    AppendWriter *claimed = nullptr;
+    for (auto &writer : it->second.writers) {
+      if (writer.state == WriteState::Due && !writer.job->done) {
+        claimed = &writer;
+        break;
+      }
+    }
+    if (!claimed) {
+      TB_ERROR("append write to 0x%" PRIx64 " with every append of the line already written", it->first);
+      continue;
+    }
+    for (const auto &writer : it->second.writers) {
+      if (&writer == claimed) break;
+      if (writer.state == WriteState::Issued)
+        TB_ERROR("job %u writes 0x%" PRIx64 " before the older append of job %u to it is acknowledged",
+                 claimed->job->index, it->first, writer.job->index);
+    }
+    claimed->state = WriteState::Issued;
+    burst_appends_[burst_serial].emplace_back(it->first, claimed->job);
+    if (owner && owner != claimed->job)
+      TB_ERROR("one write beat at 0x%" PRIx64 " covers appended lines of jobs %u and %u", lo, owner->index,
+               claimed->job->index);
+    owner = claimed->job;
+  }
+  return covered == hi - lo ? owner : nullptr;
+}
+
+// a younger append of the sequence has written over this byte of the job's own append
+bool Scoreboard::rewritten_later(const Job &job, uint64_t addr) const {
+  auto it = append_lines_.upper_bound(addr);
+  if (it == append_lines_.begin()) return false;
+  --it;
+  if (addr >= it->second.end) return false;
+  bool after = false;
+  for (const auto &writer : it->second.writers) {
+    if (after && writer.state != WriteState::Due) return true;
+    if (writer.job == &job) after = true;
+  }
+  return false;
 }
 
 const Job *Scoreboard::find(uint16_t index) const {
@@ -119,6 +193,7 @@ Job &Scoreboard::register_job(uint16_t index, const Descriptor &desc, const Conf
   auto owned = std::make_unique<Job>();
   Job &job = *owned;
   job.index = index;
+  job.serial = next_serial_++;
   job.desc = desc;
   job.cfg = cfg;
   job.expect = expect;
@@ -152,13 +227,12 @@ Job &Scoreboard::register_job(uint16_t index, const Descriptor &desc, const Conf
         const uint64_t k_page = entry + 2 * desc.kv_head;
         for (uint64_t page : {k_page, k_page + 1}) {
           const uint64_t line = page_addr(cfg, page) + kTokenBytes * (pos % kPageTokens);
-          add_region(line, line + kTokenBytes, &job, Kind::Append);
-          pending_[line] = PendingWrite{line + kTokenBytes, &job};
+          add_append_line(line, line + 64, job);
+          add_append_line(line + 64, line + kTokenBytes, job);
         }
         if (pos % kPageTokens == 0) {
           const uint64_t pair = cfg.scale_base + 4 * k_page;
-          add_region(pair, pair + 8, &job, Kind::Append);
-          pending_[pair] = PendingWrite{pair + 8, &job};
+          add_append_line(pair, pair + 8, job);
         }
       }
     }
@@ -212,12 +286,15 @@ void Scoreboard::on_read_address(const ReadBurst &burst) {
   bool shared = false;
   for (const auto &[lo, hi] : shared_reads)
     if (burst.addr < hi && burst.end() > lo) shared = true;
-  for (auto it = pending_.lower_bound(burst.addr > 128 ? burst.addr - 128 : 0);
-       !shared && it != pending_.end() && it->first < burst.end(); ++it) {
+  for (auto it = append_lines_.lower_bound(burst.addr >= 64 ? burst.addr - 64 : 0);
+       !shared && it != append_lines_.end() && it->first < burst.end(); ++it) {
     if (it->second.end <= burst.addr) continue;
-    TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") before the append write of job %u "
-             "to 0x%" PRIx64 " is acknowledged",
-             burst.port, burst.id, burst.addr, burst.end(), it->second.job->index, it->first);
+    for (const auto &writer : it->second.writers) {
+      if (writer.state == WriteState::Done || writer.job->done) continue;
+      TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") before the append write of job %u "
+               "to 0x%" PRIx64 " is acknowledged",
+               burst.port, burst.id, burst.addr, burst.end(), writer.job->index, it->first);
+    }
   }
 
   const uint64_t desc_end = desc_base_ + uint64_t{64} * desc_entries_;
@@ -315,6 +392,11 @@ void Scoreboard::on_write_beat(WriteBurst &burst, int, uint64_t addr, const uint
     }
     Job &job = *found->second;
     if (job.record_issued) TB_ERROR("second record for job %u", job.index);
+    for (const auto &[other_index, other] : active_) {
+      if (other->desc.seq == job.desc.seq && other->serial < job.serial && !other->record_issued)
+        TB_ERROR("record of job %u (sequence %u) written before the record of older job %u", job.index,
+                 job.desc.seq, other_index);
+    }
     if (job.writes_outstanding > 0)
       TB_ERROR("record of job %u issued with %d of its writes unacknowledged", job.index,
                job.writes_outstanding);
@@ -326,20 +408,28 @@ void Scoreboard::on_write_beat(WriteBurst &burst, int, uint64_t addr, const uint
   for (const auto &[lo, hi] : strobe_runs(addr, strobe)) {
     uint64_t start = 0;
     const Region *region = region_at(lo, &start);
-    if (!region || region->end < hi || !region->job) {
+    Job *owner = nullptr;
+    Kind kind = Kind::Append;
+    if (region && region->end >= hi && region->job) {
+      owner = region->job;
+      kind = region->kind;
+    } else if (!region) {
+      owner = claim_append_write(lo, hi, burst.serial);
+    }
+    if (!owner) {
       TB_ERROR("write of [0x%" PRIx64 ", 0x%" PRIx64 ") (awid %d) outside every job's buffers", lo, hi,
                burst.id);
       continue;
     }
-    Job &job = *region->job;
+    Job &job = *owner;
     if (!info.job) {
       info.job = &job;
-      info.kind = region->kind;
+      info.kind = kind;
       info.known = true;
       job.writes_outstanding++;
       if (job.record_issued)
         TB_ERROR("job %u writes 0x%" PRIx64 " after its record", job.index, lo);
-      const uint8_t want = region->kind == Kind::Append ? kWidAppend : kWidResult;
+      const uint8_t want = kind == Kind::Append ? kWidAppend : kWidResult;
       if (burst.id != want)
         TB_ERROR("write of job %u to 0x%" PRIx64 " uses awid %d, expected %d", job.index, lo, burst.id,
                  want);
@@ -347,7 +437,6 @@ void Scoreboard::on_write_beat(WriteBurst &burst, int, uint64_t addr, const uint
       TB_ERROR("one write burst at 0x%" PRIx64 " covers buffers of jobs %u and %u", burst.addr,
                info.job->index, job.index);
     }
-    if (region->kind == Kind::Append) info.strobed.emplace_back(lo, hi);
   }
 }
 
@@ -384,17 +473,20 @@ void Scoreboard::on_write_response(const WriteBurst &burst) {
     return;
   }
 
+  const auto appended = burst_appends_.find(burst.serial);
+  if (appended != burst_appends_.end()) {
+    for (const auto &[key, job] : appended->second) {
+      const auto line = append_lines_.find(key);
+      if (line == append_lines_.end()) continue;
+      for (auto &writer : line->second.writers)
+        if (writer.job == job && writer.state == WriteState::Issued) writer.state = WriteState::Done;
+    }
+    burst_appends_.erase(appended);
+  }
+
   if (!info.job) return;
   info.job->writes_outstanding--;
   if (burst.resp == kRespSlverr || burst.resp == kRespDecerr) info.job->write_errors++;
-  for (const auto &[lo, hi] : info.strobed) {
-    for (auto it = pending_.lower_bound(lo); it != pending_.end() && it->first < hi;) {
-      if (it->second.end <= hi)
-        it = pending_.erase(it);
-      else
-        ++it;
-    }
-  }
 }
 
 void Scoreboard::check_status(Job &job) {
@@ -452,6 +544,7 @@ void Scoreboard::compare_writes(Job &job) {
     mem_.read(write.addr, seen.data(), seen.size());
     for (size_t i = 0; i < seen.size(); i++) {
       if (seen[i] == write.data[i]) continue;
+      if (append_data && rewritten_later(job, write.addr + i)) continue;
       if (++mismatches <= 4)
         TB_ERROR("job %u: byte 0x%" PRIx64 " is 0x%02x, the model wrote 0x%02x", job.index,
                  write.addr + i, seen[i], write.data[i]);
@@ -472,21 +565,33 @@ void Scoreboard::complete(Job &job, const Record &record, bool lost) {
 
   check_status(job);
 
+  // the float64 checks see the job's own appended bytes where a younger append
+  // of the sequence has already rewritten them
+  std::unique_ptr<Memory> overlay;
+  if (job.model_ran) {
+    for (const auto &write : job.model.writes) {
+      for (size_t i = 0; i < write.data.size(); i++) {
+        if (!rewritten_later(job, write.addr + i)) continue;
+        if (!overlay) overlay = std::make_unique<Memory>(mem_);
+        overlay->write(write.addr + i, &write.data[i], 1);
+      }
+    }
+  }
+  const Memory &view = overlay ? *overlay : mem_;
+
   const bool ok = record.status == kOk;
   if (ok && job.expect.compare) {
-    check_attention(mem_, job);
+    check_attention(view, job);
     if (job.model_ran)
       compare_writes(job);
     else
       unchecked_outputs++;
   }
   if (job.desc.append() && record.committed()) {
-    check_append(mem_, job);
+    check_append(view, job);
     if (!ok && job.model_ran) compare_writes(job);
   }
-
-  for (auto it = pending_.begin(); it != pending_.end();)
-    it = it->second.job == &job ? pending_.erase(it) : std::next(it);
+  drop_append_writer(job);
 
   auto owned = active_.find(job.index);
   order_.push_back(&job);

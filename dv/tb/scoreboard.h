@@ -26,6 +26,7 @@ struct Expect {
 
 struct Job {
   uint16_t index = 0;
+  uint64_t serial = 0;             // submission order
   Descriptor desc;
   Config cfg{};
   Expect expect;
@@ -41,6 +42,7 @@ struct Job {
     int count;
   };
   std::vector<Segment> segments;   // KV lines the job reads from memory
+  std::vector<uint64_t> append_keys;   // its lines in the append-write table
 
   bool done = false;
   bool discarded = false;
@@ -137,7 +139,6 @@ class Scoreboard : public AxiObserver {
     Job *job = nullptr;
     bool known = false;
     std::vector<Job *> busy_jobs;                         // records: jobs with writes in flight
-    std::vector<std::pair<uint64_t, uint64_t>> strobed;   // byte ranges written
     bool has_record = false;
     uint8_t record_bytes[16] = {};
     uint64_t slot_addr = 0;
@@ -148,9 +149,17 @@ class Scoreboard : public AxiObserver {
     std::array<int16_t, 32> observed{};
   };
 
-  struct PendingWrite {
-    uint64_t end;
+  // Every 64-byte half of an appended K or V token and every opened scale pair,
+  // with the appends that write it in submission order. A rewritten draft token
+  // has several writers.
+  enum class WriteState { Due, Issued, Done };
+  struct AppendWriter {
     Job *job;
+    WriteState state;
+  };
+  struct AppendLine {
+    uint64_t end;
+    std::vector<AppendWriter> writers;
   };
 
   void add_region(uint64_t lo, uint64_t hi, Job *job, Kind kind);
@@ -159,6 +168,10 @@ class Scoreboard : public AxiObserver {
   void check_status(Job &job);
   void compare_writes(Job &job);
   void run_model(Job &job);
+  void add_append_line(uint64_t lo, uint64_t hi, Job &job);
+  void drop_append_writer(Job &job);
+  Job *claim_append_write(uint64_t lo, uint64_t hi, uint64_t burst_serial);
+  bool rewritten_later(const Job &job, uint64_t addr) const;
 
   Memory &mem_;
   Memory &ref_;
@@ -183,7 +196,9 @@ class Scoreboard : public AxiObserver {
   std::map<uint64_t, Region> regions_;
   std::unordered_map<uint64_t, BurstInfo> bursts_;
   std::unordered_map<uint64_t, PageLines> lines_;
-  std::map<uint64_t, PendingWrite> pending_;
+  std::map<uint64_t, AppendLine> append_lines_;
+  std::unordered_map<uint64_t, std::vector<std::pair<uint64_t, Job *>>> burst_appends_;
+  uint64_t next_serial_ = 0;
   bza_model::SequenceState sequences_{};
 };
 
