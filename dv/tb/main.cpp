@@ -39,6 +39,7 @@ struct Args {
   std::string known;
   std::string rows8_binary;
   std::string log_dir = "build/tb/logs";
+  std::string numerics_dir = "build/tb/numerics";
   uint64_t seed = 0;
   bool seed_given = false;
   int jobs = 0;
@@ -73,6 +74,8 @@ Args parse(int argc, char **argv) {
       args.rows8_binary = value;
     } else if (plusarg(arg, "logs", &value)) {
       args.log_dir = value;
+    } else if (plusarg(arg, "numerics", &value)) {
+      args.numerics_dir = value;
     } else if (plusarg(arg, "jobs", &value)) {
       args.jobs = std::atoi(value.c_str());
     } else if (plusarg(arg, "timeout", &value)) {
@@ -108,6 +111,7 @@ int run_one(const Args &args, int argc, char **argv) {
   tb::bench_options.argv = const_cast<const char **>(argv);
   tb::bench_options.trace = args.trace;
   tb::bench_options.trace_path = "build/tb/" + test->name + ".fst";
+  tb::bench_options.numerics_dir = args.numerics_dir;
   printf("test %s seed %llu ROWS %d\n", test->name.c_str(), static_cast<unsigned long long>(seed),
          tb::Bench::rows());
   fflush(stdout);
@@ -221,7 +225,8 @@ int run_list(const Args &args) {
       const std::string binary = entry.rows8 ? args.rows8_binary : self;
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
       const std::string log = args.log_dir + "/" + entry.name + "." + build + ".log";
-      std::vector<std::string> child_args = {binary, "+test=" + entry.name, "+verilator+rand+reset+2"};
+      std::vector<std::string> child_args = {binary, "+test=" + entry.name, "+verilator+rand+reset+2",
+                                             "+numerics=" + args.numerics_dir};
       for (const auto &option : args.forward) child_args.push_back(option);
       std::vector<char *> argv;
       for (auto &arg : child_args) argv.push_back(arg.data());

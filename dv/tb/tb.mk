@@ -21,7 +21,9 @@ TB_VFLAGS := --cc --exe --build --timing --assert -Wall -Wno-fatal --unroll-coun
 
 TB_BIN32 := $(TB_BUILD)/rows32/Vbza_top
 TB_BIN8 := $(TB_BUILD)/rows8/Vbza_top
-TB_RUN_FLAGS := +known=$(TB_CASES)/known_issues.list +rows8=$(TB_BIN8) +jobs=$(TB_JOBS) +logs=$(TB_BUILD)/logs
+TB_NUMERICS := $(TB_BUILD)/numerics
+TB_RUN_FLAGS := +known=$(TB_CASES)/known_issues.list +rows8=$(TB_BIN8) +jobs=$(TB_JOBS) +logs=$(TB_BUILD)/logs \
+  +numerics=$(TB_NUMERICS)
 
 .PHONY: tb-build tb-test tb-perf tb-run tb-clean
 
