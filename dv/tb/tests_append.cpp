@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "tests.h"
 
 namespace tb {
@@ -258,6 +260,232 @@ TB_TEST(append_four_concurrent_cross_page, 0x5EED050B, 32) {
   for (uint8_t s = 1; s <= 4; s++) env.work.sequence(s, 62, 96);
   for (uint8_t s = 1; s <= 4; s++) bench.sw.submit(env.work.job(s, 0, 66, 4, true), expect_append_ok());
   for (uint8_t s = 1; s <= 4; s++) bench.sw.submit(env.work.job(s, 0, 66, 1, false), expect_ok());
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+  env.finish();
+}
+
+namespace {
+
+void add_latency(Bench &bench, uint64_t lo, uint64_t len, int extra) {
+  bench.axi.latency_rules.push_back(LatencyRule{lo, lo + len, extra});
+}
+
+uint64_t append_writes_in(const Bench &bench, uint64_t lo, uint64_t hi) {
+  uint64_t count = 0;
+  for (const auto &write : bench.sb.writes)
+    if (write.strobe != 0 && write.addr < hi && write.addr + 64 > lo) count++;
+  return count;
+}
+
+// appended positions L - n to L - 1 on both sides of a partition boundary
+void straddle(uint64_t seed, uint32_t part_len, uint32_t below) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sw.cfg.part_len = part_len;
+  env.start();
+  const uint32_t first = 2 * part_len - below;
+  env.work.sequence(1, first, first + 16);
+  bench.sw.submit(env.work.job(1, 0, first + 4, 4, true), expect_append_ok());
+  bench.sw.submit(env.work.job(1, 0, first + 4, 4, false), expect_ok());
+  bench.sw.submit(env.work.job(1, 0, first + 6, 2, true), expect_append_ok());
+  bench.sw.submit(env.work.job(1, 0, first + 6, 1, false), expect_ok());
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+  env.finish();
+}
+
+struct RaceRun {
+  uint64_t source_read = 0;   // cycles from the doorbell to A's first source read
+  bool committed = false;
+};
+
+// A appends position 40 and D depends on it; A is aborted at a fixed cycle after the doorbell
+RaceRun abort_race_run(uint64_t seed, int64_t abort_at) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sb.keep_write_log = true;
+  env.start();
+  Sequence &sequence = env.work.sequence(1, 40, 80);
+  const Descriptor append = env.work.job(1, 0, 41, 1, true);
+  Expect first = expect_status({kAborted, kOk});
+  Expect dependent = expect_status({kOk, kDependency});
+  if (abort_at < 0) {
+    first = expect_append_ok();
+    dependent = expect_append_ok();
+  }
+  const uint16_t index = bench.sw.submit(append, first);
+  const uint16_t later = bench.sw.submit(env.work.job(1, 0, 42, 1, true), dependent);
+  bench.sw.doorbell();
+  const uint64_t start = bench.cycle();
+  if (abort_at >= 0) {
+    bench.tick(static_cast<uint64_t>(abort_at));
+    bench.sw.abort(index);
+  }
+  bench.sw.wait_done(kJobTimeout);
+
+  RaceRun run;
+  for (const auto &read : bench.sb.reads) {
+    if (read.addr < append.source_ptr + kSourceTokenBytes && read.end > append.source_ptr) {
+      run.source_read = read.cycle - start;
+      break;
+    }
+  }
+  const Job *job = bench.sb.find(index);
+  const Job *next = bench.sb.find(later);
+  if (!job || !job->done || !next || !next->done) TB_FATAL("abort at +%" PRId64 ": a job has no record", abort_at);
+  run.committed = job->record.committed();
+
+  // one outcome or the other, never a mix
+  const uint64_t k_line = env.work.token_addr(sequence, 0, 40, false);
+  const uint64_t v_line = env.work.token_addr(sequence, 0, 40, true);
+  const uint64_t written = append_writes_in(bench, k_line, k_line + kTokenBytes) +
+                           append_writes_in(bench, v_line, v_line + kTokenBytes);
+  const uint32_t flags = bench.read(reg::kSeqFailed);
+  if (run.committed) {
+    TB_CHECK(written > 0, "abort at +%" PRId64 ": A committed without writing position 40", abort_at);
+    TB_CHECK((flags & 2) == 0, "abort at +%" PRId64 ": A committed and sequence 1 is marked failed", abort_at);
+    TB_CHECK(next->record.status == kOk && next->record.committed(),
+             "abort at +%" PRId64 ": A committed, D ended %s with committed %d", abort_at,
+             status_name(next->record.status), next->record.committed() ? 1 : 0);
+  } else {
+    TB_CHECK(job->record.status == kAborted, "abort at +%" PRId64 ": A ended %s without its append", abort_at,
+             status_name(job->record.status));
+    TB_CHECK(written == 0, "abort at +%" PRId64 ": A's append failed after writing position 40", abort_at);
+    TB_CHECK((flags & 2) != 0, "abort at +%" PRId64 ": A's append failed and sequence 1 is not marked", abort_at);
+    TB_CHECK(next->record.status == kDependency && !next->record.committed(),
+             "abort at +%" PRId64 ": A's append failed, D ended %s", abort_at, status_name(next->record.status));
+  }
+  env.finish();
+  return run;
+}
+
+}  // namespace
+
+TB_TEST(append_draft_rewrite_same_line, 0x5EED050C, 32) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sb.keep_write_log = true;
+  env.start();
+  Sequence &sequence = env.work.sequence(1, 46, 80);
+
+  // A and B both write positions 46 to 49, and 48 opens page 3; A's writes answer late
+  const Descriptor older = env.work.job(1, 0, 50, 4, true);
+  const Descriptor younger = env.work.job(1, 0, 50, 4, true);
+  for (uint32_t pos = 46; pos < 50; pos++) add_latency(bench, env.work.token_addr(sequence, 0, pos, false), 128, 1500);
+  add_latency(bench, env.work.scale_addr(env.work.k_page(sequence, 0, 48)), 8, 1500);
+  bench.sw.submit(older, expect_append_ok());
+  bench.sw.submit(younger, expect_append_ok());
+  bench.sw.submit(env.work.job(1, 0, 50, 4, false), expect_ok());
+  bench.sw.submit(env.work.job(1, 0, 50, 1, false), expect_ok());
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+
+  // the younger token is the one in memory
+  const uint64_t k_line = env.work.token_addr(sequence, 0, 48, false);
+  uint8_t stored[kTokenBytes];
+  uint8_t expected[kTokenBytes];
+  bench.mem.read(k_line, stored, kTokenBytes);
+  bench.ref.read(k_line, expected, kTokenBytes);
+  TB_CHECK(std::equal(stored, stored + kTokenBytes, expected), "position 48 does not hold the younger append's K");
+  TB_CHECK(append_writes_in(bench, k_line, k_line + kTokenBytes) >= 4, "position 48 was written %" PRIu64 " times",
+           append_writes_in(bench, k_line, k_line + kTokenBytes));
+  env.finish();
+}
+
+TB_TEST(append_straddle_partition_16, 0x5EED050D, 32) { straddle(seed, 16, 1); }
+
+TB_TEST(append_straddle_partition_32, 0x5EED050E, 32) { straddle(seed, 32, 2); }
+
+TB_TEST(append_open_page_draft4_cross, 0x5EED050F, 32) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.axi.config.latency_min = 167;
+  bench.axi.config.latency_max = 167;
+  env.start();
+  env.work.sequence(1, 15, 48);
+
+  // positions 15 to 18: the last token of page 0, then page 1 opened by 16; the
+  // next append reads the opened scale pair back from memory
+  bench.sw.submit(env.work.job(1, 0, 19, 4, true), expect_append_ok());
+  bench.sw.submit(env.work.job(1, 0, 23, 4, true), expect_append_ok());
+  bench.sw.submit(env.work.job(1, 0, 23, 4, false), expect_ok());
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+  env.finish();
+}
+
+TB_TEST(append_abort_races_reservation, 0x5EED0510, 8) {
+  const RaceRun calibration = abort_race_run(seed, -1);
+  if (calibration.source_read == 0) TB_FATAL("no source read in the run without an abort");
+
+  // the source read follows the reservation, so the window brackets it
+  const int64_t lo = std::max<int64_t>(0, static_cast<int64_t>(calibration.source_read) - 24);
+  const int64_t hi = static_cast<int64_t>(calibration.source_read) + 4;
+  int committed = 0;
+  int runs = 0;
+  for (int64_t at = lo; at <= hi; at += 2, runs++) committed += abort_race_run(seed, at).committed ? 1 : 0;
+  TB_INFO("abort from +%" PRId64 " to +%" PRId64 ": %d of %d appends committed", lo, hi, committed, runs);
+}
+
+TB_TEST(reset_mid_traffic_appends, 0x5EED0511, 32) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sb.keep_write_log = true;
+  env.start();
+
+  // a failed append marks sequence 5 before the reset
+  env.work.sequence(5, 40, 64);
+  const Descriptor invalid = env.work.job(5, 0, 41, 1, true);
+  bench.poke16(invalid.source_ptr + 2 * 7, 0x7FC0);
+  bench.sw.run(invalid, expect_append_failed(kSourceInvalid));
+  bench.sw.wait_done(kJobTimeout);
+  TB_CHECK((bench.read(reg::kSeqFailed) & (1u << 5)) != 0, "sequence 5 not marked failed before the reset");
+
+  // appends whose writes answer late, with readers behind them
+  std::vector<uint64_t> lines;
+  for (uint8_t s = 1; s <= 4; s++) {
+    Sequence &sequence = env.work.sequence(s, 200 + 30 * s, 300);
+    const uint32_t len = sequence.length + s;
+    for (uint32_t pos = sequence.length; pos < len; pos++) {
+      const uint64_t line = env.work.token_addr(sequence, 0, pos, false);
+      add_latency(bench, line, kTokenBytes, 600);
+      lines.push_back(line);
+    }
+    bench.sw.submit(env.work.job(s, 0, len, s, true), expect_append_ok());
+    bench.sw.submit(env.work.job(s, 0, len, 1, false), expect_ok());
+  }
+  bench.sw.doorbell();
+  bench.wait(
+      [&] {
+        for (uint64_t line : lines)
+          if (append_writes_in(bench, line, line + kTokenBytes) > 0) return bench.axi.writes_in_flight() > 0;
+        return false;
+      },
+      kJobTimeout, "an append write in flight");
+
+  bench.set_reset(true);
+  bench.tick(10);
+  const uint64_t id = bench.regs.enqueue_read(reg::kStatus);
+  bench.set_reset(false);
+  const uint64_t release = bench.cycle() + 1;
+  bench.wait([&] { return bench.regs.done(id); }, 200, "the read in the first cycle after reset");
+  TB_CHECK(bench.regs.op(id).first_cycle == release, "read presented in cycle %llu, reset released for %llu",
+           static_cast<unsigned long long>(bench.regs.op(id).first_cycle), static_cast<unsigned long long>(release));
+  TB_CHECK(bench.regs.op(id).result == 1, "STATUS reads 0x%08x in the first cycle after reset", bench.regs.op(id).result);
+  TB_CHECK(bench.read(reg::kSeqFailed) == 0, "SEQ_FAILED0 reads 0x%08x after reset", bench.read(reg::kSeqFailed));
+  TB_CHECK(bench.read(reg::counter(reg::kSaturations)) == 0, "saturation counter not reset");
+  TB_CHECK(bench.read(reg::kCplProd) == 0, "CPL_PROD not reset");
+
+  // fresh pages for the jobs after the reset, since the interrupted writes left
+  // their lines in an unknown state; sequence 5 appends again without SEQ_CLEAR
+  bench.sw.init();
+  for (uint8_t s : {1, 5}) {
+    env.work.sequence(s, 60, 96);
+    bench.sw.submit(env.work.job(s, 0, 64, 4, true), expect_append_ok());
+    bench.sw.submit(env.work.job(s, 0, 65, 1, true), expect_append_ok());
+    bench.sw.submit(env.work.job(s, 0, 65, 2, false), expect_ok());
+  }
   bench.sw.doorbell();
   bench.sw.wait_done(kJobTimeout);
   env.finish();
