@@ -612,4 +612,23 @@ TB_TEST(completion_order_one_sequence, 0x5EED0610, 8) {
   run_pair(true, &long_cycle, &short_cycle);
 }
 
+TB_TEST(completion_order_invalid_descriptor, 0x5EED0611, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  env.work.sequence(1, 600);
+
+  // the invalid descriptor ends at validation, long before the older job of its sequence
+  const Descriptor long_desc = env.work.job(1, 0, 600, 1, false);
+  add_latency(bench, long_desc.query_ptr, kQueryRowBytes * 8, 2000);
+  const uint16_t long_job = bench.sw.submit(long_desc, expect_ok());
+  Descriptor bad = env.work.job(1, 0, 10, 1, false);
+  bad.len = 0;
+  const uint16_t bad_job = bench.sw.submit(bad, expect_status({kDescInvalid}, false));
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+  check_record_order(bench, {long_job, bad_job});
+  env.finish();
+}
+
 }  // namespace tb
