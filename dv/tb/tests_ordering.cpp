@@ -631,4 +631,23 @@ TB_TEST(completion_order_invalid_descriptor, 0x5EED0611, 8) {
   env.finish();
 }
 
+TB_TEST(completion_order_aborted_queued, 0x5EED0612, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  env.work.sequence(1, 600);
+
+  // the younger job is aborted while it waits behind the older one
+  const Descriptor long_desc = env.work.job(1, 0, 600, 1, false);
+  add_latency(bench, long_desc.query_ptr, kQueryRowBytes * 8, 2000);
+  const uint16_t long_job = bench.sw.submit(long_desc, expect_ok());
+  const uint16_t aborted = bench.sw.submit(env.work.job(1, 0, 40, 1, false), expect_status({kAborted}, false));
+  bench.sw.doorbell();
+  bench.wait([&] { return job_state(bench, aborted) >= 0; }, 20000, "the younger job in the job table");
+  bench.sw.abort(aborted);
+  bench.sw.wait_done(kJobTimeout);
+  check_record_order(bench, {long_job, aborted});
+  env.finish();
+}
+
 }  // namespace tb
