@@ -614,7 +614,9 @@ void Scoreboard::finish() {
     if (!job->done) continue;
     const uint8_t status = job->record.status;
     const bool must = status == kOk;
-    const bool never = status == kDependency || status == kDescInvalid || !job->expect.reads_kv;
+    // a job marked by a failed append may have read before the mark, so only a job
+    // that a test knows to have started with the flag set is barred
+    const bool never = status == kDescInvalid || !job->expect.reads_kv;
     if (!must && !never) continue;
     for (const auto &segment : job->segments) {
       auto &counts = must ? exact[segment.page] : barred[segment.page];

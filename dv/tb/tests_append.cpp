@@ -18,8 +18,9 @@ Expect expect_append_failed(uint8_t status) {
   return expect;
 }
 
-Expect expect_dependency() {
-  Expect expect = expect_status({kDependency}, false);
+// reads_kv: the job may have been released, and may have read, before the append failed
+Expect expect_dependency(bool reads_kv = false) {
+  Expect expect = expect_status({kDependency}, reads_kv);
   expect.committed = 0;
   return expect;
 }
@@ -52,7 +53,7 @@ void failed_append(uint64_t seed, uint8_t status, const std::function<void(Env &
   const Descriptor first = env.work.job(1, 0, 41, 1, true);
   inject(env, first);
   bench.sw.submit(first, expect_append_failed(status));
-  bench.sw.submit(env.work.job(1, 0, 42, 1, true), expect_dependency());
+  bench.sw.submit(env.work.job(1, 0, 42, 1, true), expect_dependency(true));
   bench.sw.doorbell();
   bench.sw.wait_done(kJobTimeout);
   check_seq_failed(bench, 1, true);
