@@ -412,9 +412,11 @@ Completion ring
 
 Each job ends with exactly one 16-byte completion record, written to
 ``CPL_BASE + 16 * (CPL_PROD mod 2^CPL_SIZE)``. ``CPL_PROD`` advances when the
-record's write response returns. Records are written in the order in which jobs
-end, which is not descriptor order. A record is written only while
-``(CPL_PROD - CPL_CONS) mod 2^16`` is below the ring size; while the ring is full,
+record's write response returns. Records of one sequence are written in
+descriptor order, after every older record of the sequence. Records of different
+sequences are independent, so the ring as a whole is not in descriptor order. A
+record is written only while ``(CPL_PROD - CPL_CONS) mod 2^16`` is below the ring
+size; while the ring is full,
 ended jobs wait in the job table and no record is lost. A record whose write
 returns an error is not retried: ``CPL_PROD`` still advances, and
 ``IRQ_STATUS.RING_ERROR`` is set.
@@ -570,13 +572,14 @@ Completion record
      - a source element to append is infinite or NaN
    * - 0x08
      - DEPENDENCY
-     - an earlier append of the same sequence failed; no KV data was read
+     - an earlier append of the same sequence failed (see Appends)
    * - 0x09
      - ABORTED
      - aborted by software
 
-A job records the first error that it meets. DESC_INVALID and DEPENDENCY are found
-before any other access of the job. When a job meets several other errors, which
+A job records the first error that it meets. DESC_INVALID, and DEPENDENCY of a job
+that starts while its sequence's append-failed flag is set, are found before any
+other access of the job. When a job meets several other errors, which
 of them is reported depends on timing and is not defined. The output and
 log-sum-exp of a job whose status is not OK are undefined, and may be partly
 written.
@@ -678,8 +681,10 @@ DEPENDENCY end. An append write that returns an error fails it too (WRITE_ERROR)
 with the writes already issued left as they are. When an append fails, the
 append-failed flag of its sequence is set, and every younger job of the sequence
 is marked failed, before any tracker reservation of the failed append is released.
-A marked job drops its held reads and unsent writes, its own append fails, and it
-ends with DEPENDENCY. While the flag is set, every job of the sequence that is
+A marked job issues no further read, drops its held reads and unsent writes, its
+own append fails, and it ends with DEPENDENCY. Reads that it issued before the mark
+stand, so a marked job may have read KV data, but never a range that the failed
+append reserved. While the flag is set, every job of the sequence that is
 younger than the failed append, including jobs that are still waiting, ends with
 DEPENDENCY without reading KV data. Older jobs of the sequence are not affected.
 ``SEQ_CLEAR`` clears the flag.
