@@ -30,6 +30,9 @@ module bza_kv_merge
   logic [TOKEN_IDX_W-1:0] token_q;
   logic started_q;
   logic killed_q;
+  logic released_q;
+  logic release_head;
+  logic [REORDER_SLOTS-1:0] reading[PORT_PAIRS];
   logic bad_q;
   scale_t scale_head;
   logic scale_empty;
@@ -41,6 +44,11 @@ module bza_kv_merge
   logic [PORT_W-1:0] k_port;
   logic [PORT_W-1:0] v_port;
   logic [BEAT_COUNT_W-1:0] need;
+  logic [BEAT_COUNT_W-1:0] full;
+  logic k_full;
+  logic v_full;
+  logic k_full_q;
+  logic v_full_q;
   logic [APPEND_IDX_W-1:0] append_index;
   logic present;
   logic final_token;
@@ -81,8 +89,26 @@ module bza_kv_merge
   assign k_port = {blk.pair, 1'b0};
   assign v_port = {blk.pair, 1'b1};
   assign need = {1'b0, token_q, 1'b0} + BEAT_COUNT_W'(2);
+  // The slots of the head block may be taken again once its bursts are complete, which resets
+  // their beat counts, so completion is kept here.
+  assign full = BEAT_COUNT_W'({blk.tokens, 1'b0});
+  assign k_full = k_full_q || beats[k_port][blk.slot] == full;
+  assign v_full = v_full_q || beats[v_port][blk.slot] == full;
   assign present = blk.bypass ? bypass.k_ready
-      : beats[k_port][blk.slot] >= need && beats[v_port][blk.slot] >= need;
+      : (k_full || beats[k_port][blk.slot] >= need) && (v_full || beats[v_port][blk.slot] >= need);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      k_full_q <= 1'b0;
+      v_full_q <= 1'b0;
+    end else if (blk_pop) begin
+      k_full_q <= 1'b0;
+      v_full_q <= 1'b0;
+    end else if (blk_valid && blk.issued) begin
+      k_full_q <= k_full;
+      v_full_q <= v_full;
+    end
+  end
 
   // appended tokens come from the bypass buffer, indexed from L - n
   assign append_index = APPEND_IDX_W'(blk.pos[APPEND_IDX_W-1:0] + APPEND_IDX_W'(token_q)
@@ -219,15 +245,36 @@ module bza_kv_merge
     end
   end
 
+  // A block's slots are released when its first token goes out or when it is discarded, and
+  // stay busy while the block is read and its V pulls are owed.
+  assign release_head = (send || discard) && !released_q && blk.issued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q <= 1'b0;
+    end else if (blk_pop) begin
+      released_q <= 1'b0;
+    end else if (release_head) begin
+      released_q <= 1'b1;
+    end
+  end
+
+  for (genvar q = 0; q < PORT_PAIRS; q++) begin : g_reading
+    for (genvar s = 0; s < REORDER_SLOTS; s++) begin : g_slot
+      assign reading[q][s] = blk_valid && released_q && blk.pair == PAIR_W'(q)
+          && blk.slot == KV_SLOT_W'(s);
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign release_valid[p] = blk_pop && blk.issued && blk.pair == PAIR_W'(p / 2);
+    assign release_valid[p] = release_head && blk.pair == PAIR_W'(p / 2);
     if (p % 2 == 0) begin : g_k
-      assign busy[p]   = '0;
+      assign busy[p]   = reading[p/2];
       assign rd_en[p]  = send && !blk.bypass && k_port == PORT_W'(p);
       assign rd_row[p] = {blk.slot, token_q};
     end else begin : g_v
       for (genvar s = 0; s < REORDER_SLOTS; s++) begin : g_slot
-        assign busy[p][s] = owed_q[p/2][s] != '0;
+        assign busy[p][s] = owed_q[p/2][s] != '0 || reading[p/2][s];
       end
       assign rd_en[p]  = pull && !pull_head.bypass && pull_head.pair == PAIR_W'(p / 2);
       assign rd_row[p] = {pull_head.slot, pull_head.token};

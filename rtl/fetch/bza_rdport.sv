@@ -73,7 +73,7 @@ module bza_rdport
   assign axi.arlen = ar_q.len;
   assign axi.arsize = ar_q.size;
   assign axi.arburst = BURST_INCR;
-  // a beat for a reorder slot that still owes V pulls waits on the channel
+  // a beat for a reorder slot whose previous rows are still to be read waits on the channel
   assign axi.rready = rready_q && rst_n && !(axi.rvalid && axi.rid < AXI_ID_W'(META_ID_BASE)
       && stale[axi.rid[KV_SLOT_W-1:0]]);
 

@@ -123,7 +123,7 @@ module bza_rdport_chk
       r_fire |-> rlast == (left_q[rid] == (AXI_LEN_W + 1)'(1)))
   else $error("rlast does not match arlen");
 
-  // rready falls only for a beat whose reorder rows are still owed a V pull
+  // rready falls only for a beat whose reorder rows are still to be read
   a_r_ready :
   assert property (@(posedge clk) disable iff (!rst_n) total_q != 0 && !(rvalid
       && rid < AXI_ID_W'(META_ID_BASE) && stale[rid[KV_SLOT_W-1:0]]) |-> rready)

@@ -46,9 +46,10 @@ module bza_reorder
   assign can_alloc = used < SLOT_COUNT_W'(REORDER_SLOTS);
   assign alloc_slot = head_q[KV_SLOT_W-1:0];
   assign tail_slot = tail_q[KV_SLOT_W-1:0];
-  // A V slot is freed before its last pulls. Its next burst takes the slot at once, and the read
-  // port holds back that burst's beats until the pulls are done, which the memory latency
-  // normally covers.
+  // A slot is freed once its burst is complete and its block has started, before the merge and
+  // the V pulls have read it. Its next burst takes the slot at once, and the read port holds
+  // back that burst's beats until the old rows are read, which the memory latency normally
+  // covers.
   assign free_now = valid_q[tail_slot] && done_q[tail_slot] && released_q[tail_slot];
 
   always_ff @(posedge clk) begin

@@ -49,14 +49,14 @@ module bza_reorder_chk
       drop_valid |-> valid_q[drop_slot] && !done_q[drop_slot] && beats_q[drop_slot] == '0)
   else $error("dropped burst already has data");
 
-  // the last V pulls of a slot may follow its release
+  // the reads of a block may follow the release of its slots
   a_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> valid_q[rd_slot] || busy[rd_slot])
   else $error("read of a free slot");
 
   a_beat_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> !stale_q[beat_slot])
-  else $error("beat written over rows still owed a V pull");
+  else $error("beat written over rows that are still to be read");
 
 endmodule
 
