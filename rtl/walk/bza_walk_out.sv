@@ -114,7 +114,7 @@ module bza_walk_out
   logic out_pending;
   logic out_free;
   logic close_due;
-  logic early;
+  logic deliver;
   logic [FSLOT_W-1:0] out_slot_q;
   logic out_entry_q;
   logic [PEND_W-1:0] out_entry_index_q;
@@ -132,7 +132,7 @@ module bza_walk_out
   assign close_due = slot_busy[out_slot_q] && slot_ended[out_slot_q] && !slot_closed[out_slot_q]
       && !(blocks.valid && blocks.block.last && record_slot_q == out_slot_q);
 
-  assign early = out_pending && out_head.status == WS_OK && !slot_ended[out_head.slot] &&
+  assign deliver = out_pending && out_head.status == WS_OK && !slot_ended[out_head.slot] &&
       !slot_killed[out_head.slot] && !close_due && out_free;
 
   // retirement in block order
@@ -150,6 +150,7 @@ module bza_walk_out
   logic err_free;
   logic drop;
   logic end_kill;
+  logic end_table;
   logic end_fault;
   logic retire_sent;
   logic scale_fault;
@@ -172,18 +173,19 @@ module bza_walk_out
   assign drop = at_out && head_pending && !head_sent && slot_ended[head_slot] && head_done;
   assign end_kill = at_out && head_pending && !head_sent && !slot_ended[head_slot] &&
       head_kill && !close_due && out_free;
-  assign end_fault = at_out && head_pending && !head_sent && !slot_ended[head_slot] &&
+  assign end_table = at_out && head_pending && !head_sent && !slot_ended[head_slot] &&
       !head_kill && head_done && head_bad && !close_due && out_free && err_free;
   assign close = close_due && out_free;
+  assign end_fault = end_table || close;
 
   // a killed block that still waits for its scale pair is dropped once the pair arrives
-  assign pop_valid = drop || (end_kill && head_done) || end_fault || retire_sent;
+  assign pop_valid = drop || (end_kill && head_done) || end_table || retire_sent;
   assign pop_slot = head_slot;
 
   always_comb begin
     ended_set  = '0;
     closed_set = '0;
-    if (end_kill || end_fault || (retire_sent && scale_fault)) begin
+    if (end_kill || end_table || (retire_sent && scale_fault)) begin
       ended_set[head_slot] = 1'b1;
     end
     if (taken && blocks.block.last) begin
@@ -207,7 +209,7 @@ module bza_walk_out
       if (request_load || request_skip) begin
         req_ptr <= req_ptr + 1'b1;
       end
-      if (early || (pop_valid && at_out)) begin
+      if (deliver || (pop_valid && at_out)) begin
         out_ptr <= out_ptr + 1'b1;
       end
       if (pop_valid) begin
@@ -270,8 +272,8 @@ module bza_walk_out
   logic load;
   logic [FSLOT_W-1:0] load_slot;
 
-  assign load = early || end_kill || end_fault || close;
-  assign load_slot = close ? out_slot_q : early ? out_head.slot : head_slot;
+  assign load = deliver || end_kill || end_fault;
+  assign load_slot = close ? out_slot_q : deliver ? out_head.slot : head_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -280,10 +282,10 @@ module bza_walk_out
       out_entry_q  <= 1'b0;
     end else begin
       if (out_free) begin
-        blocks.valid <= load;
-        out_entry_q  <= early;
+        blocks.valid <= end_kill || end_fault || deliver;
+        out_entry_q  <= deliver;
       end
-      if (load && (close || end_kill || end_fault || out_head.last)) begin
+      if (load && (end_kill || end_fault || out_head.last)) begin
         out_slot_q <= out_slot_q + 1'b1;
       end
     end
@@ -297,10 +299,10 @@ module bza_walk_out
       blocks.block.fslot <= slot_part_fslot[load_slot];
       blocks.block.mask_base <= slot_mask_base[load_slot];
       blocks.block.qtok <= slot_qtok[load_slot];
-      blocks.block.last <= !early || out_head.last;
-      blocks.block.fault <= !early;
-      blocks.block.bypass <= early && out_head.bypass;
-      if (early && !out_head.bypass) begin
+      blocks.block.last <= !deliver || out_head.last;
+      blocks.block.fault <= !deliver;
+      blocks.block.bypass <= deliver && out_head.bypass;
+      if (deliver && !out_head.bypass) begin
         blocks.block.k_addr <= out_head.k_addr;
         blocks.block.v_addr <= {
           out_head.k_addr[ADDR_W-1:PAGE_SHIFT] + 1'b1, out_head.k_addr[PAGE_SHIFT-1:0]
@@ -309,7 +311,7 @@ module bza_walk_out
         blocks.block.k_addr <= '0;
         blocks.block.v_addr <= '0;
       end
-      if (early) begin
+      if (deliver) begin
         blocks.block.pos <= out_head.pos;
         blocks.block.offset <= out_head.offset;
         blocks.block.tokens <= out_head.tokens;
@@ -341,7 +343,7 @@ module bza_walk_out
   // fault report, once per partition
   logic report;
 
-  assign report = end_fault || (retire_sent && scale_fault);
+  assign report = end_table || (retire_sent && scale_fault);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
