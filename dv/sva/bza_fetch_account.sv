@@ -1,0 +1,92 @@
+module bza_fetch_account
+  import bza_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PORTS-1:0] issue_push,
+    input logic [NUM_PORTS-1:0] issue_empty,
+    input logic [NUM_PORTS-1:0] port_full,
+    input logic [NUM_PORTS-1:0] port_meta,
+    input logic [NUM_PORTS-1:0] can_alloc,
+    input logic block_valid,
+    input logic block_pass,
+    input logic block_wait,
+    input logic track_held,
+    input logic merge_credit,
+    input logic merge_scale,
+    input logic walk_busy,
+    input logic walk_scale
+);
+
+  // reasons, numbered as in the performance section of the microarchitecture document
+  localparam int STATE_OK = 0;
+  localparam int STATE_SLOTS = 1;
+  localparam int STATE_META = 2;
+  localparam int STATE_WALK = 3;
+  localparam int STATE_SCALE = 4;
+  localparam int STATE_CREDIT = 5;
+  localparam int STATE_EMPTY = 6;
+  localparam int STATE_HELD = 7;
+
+  import "DPI-C" function void bza_fetch_account(
+    input int port,
+    input int state
+  );
+
+  function automatic int reason(input int p);
+    if (issue_push[p]) begin
+      return STATE_OK;
+    end
+    if (!issue_empty[p]) begin
+      return (port_full[p] && port_meta[p]) ? STATE_META : STATE_OK;
+    end
+    if (!block_valid) begin
+      return !walk_busy ? STATE_EMPTY : walk_scale ? STATE_SCALE : STATE_WALK;
+    end
+    if (track_held) begin
+      return STATE_HELD;
+    end
+    if (block_pass) begin
+      return STATE_OK;
+    end
+    if (block_wait || !can_alloc[p]) begin
+      return merge_credit ? STATE_CREDIT : merge_scale ? STATE_SCALE : STATE_SLOTS;
+    end
+    return STATE_OK;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bza_fetch_account(p, reason(p));
+      end
+    end
+  end
+
+endmodule
+
+bind bza_fetch bza_fetch_account u_account (
+    .clk(clk),
+    .rst_n(rst_n),
+    .issue_push(u_issue.arq_push),
+    .issue_empty(u_issue.arq_empty),
+    .port_full({
+      g_port[3].u_rdport.outstanding_q == PORT_OUTSTANDING,
+      g_port[2].u_rdport.outstanding_q == PORT_OUTSTANDING,
+      g_port[1].u_rdport.outstanding_q == PORT_OUTSTANDING,
+      g_port[0].u_rdport.outstanding_q == PORT_OUTSTANDING
+    }),
+    .port_meta({
+      |u_hub.slot_busy_q[3], |u_hub.slot_busy_q[2], |u_hub.slot_busy_q[1], |u_hub.slot_busy_q[0]
+    }),
+    .can_alloc(can_alloc),
+    .block_valid(blocks.valid),
+    .block_pass(u_issue.skip || u_issue.v_wait_q),
+    .block_wait(u_issue.blk_full || !u_issue.room),
+    .track_held(u_issue.track_valid && u_issue.track_hold),
+    .merge_credit(u_merge.blk_valid && !u_merge.dead && u_merge.present
+                  && !(u_merge.query_ok && (!u_merge.part_final || u_merge.drain_ok))),
+    .merge_scale(u_merge.blk_valid && !u_merge.dead && u_merge.present && !u_merge.scale_here),
+    .walk_busy(|bza_top.walker.slot_busy),
+    .walk_scale(!bza_top.walker.u_xlate.space)
+);
