@@ -29,7 +29,8 @@ Units
    * - Block-table walker
      - ``rtl/walk/``
      - Translation cache, block-table line and scale-pair reads, bounds and
-       scale checks. Produces one block record per page segment.
+       scale checks. Produces one block record per page segment and, later,
+       the scale pair of each memory block record.
    * - Read ports and KV fetch
      - ``rtl/fetch/``
      - Four read managers with KV and metadata queues, the metadata read hub,
@@ -231,6 +232,14 @@ the KV burst issue. A read by a job of a line that another job reserved is eithe
 a younger job's read, which must wait, or a software error with undefined data, so
 the read check needs no job age.
 
+A hub check gives the byte range of the piece that goes next, which ends at the
+4 KB boundary when the request is cut there. The KV burst issue checks a block's K
+burst in the cycle in which it takes the block and its V burst in a later cycle,
+each with its own range. A held K burst keeps the block at the issue, and a held V
+burst waits in the issue's V register. Both stop later KV bursts but no metadata
+read. The V burst of a partition that is poisoned meanwhile goes to its port queue
+unchecked, because it is dropped there without being sent.
+
 Bypass
 ~~~~~~
 
@@ -241,6 +250,188 @@ reads no table entry or scale pair for them. The KV burst issue sends no burst f
 a bypass record. The token merge takes the token at position j from
 ``bza_bypass_if`` with ``k_index`` = j - (L - n) once ``k_ready`` is high, with the
 K and V scales given there, and drives ``v_data`` for ``v_job`` and ``v_index`` at
-that token's V pull. The append path keeps a job's bypass data unchanged from
+that token's V pull. The merge samples ``k_ready``, ``k_data`` and both scales in
+the cycle in which it drives ``k_job`` and ``k_index``, and ``v_data`` in the cycle
+in which it drives ``v_job`` and ``v_index``, so the append path must answer both
+lookups in the same cycle. The append path keeps a job's bypass data unchanged from
 ``k_ready`` until the job's ``job_end``, in ``BYPASS_JOBS`` slots. A killed job's
 kill token replaces its bypass tokens as it does memory tokens.
+
+Performance
+-----------
+
+The fetch path is built to keep every read port's reorder slots filled. The walker
+sends a block record to the KV burst issue as soon as the block's table entry is
+translated, and reads the block's scale pair at the same time. The pair follows on
+the scale channel of ``bza_block_if`` (``scale_valid``, ``k_scale``, ``v_scale``,
+``scale_bad``), one pair per memory block record in record order and never before
+the record is taken. The token merge keeps up to ``BLOCK_QUEUE_DEPTH`` pairs, which
+the block queue bounds, and joins each pair to its block before the block's first
+token. The KV bursts of a block therefore leave while its scale read is still in
+flight, and the walker translates up to ``PEND_DEPTH`` blocks ahead, across
+partition boundaries.
+
+A pair that is not a positive normal FP32 value, or whose read returned an error,
+arrives with ``scale_bad`` set. The merge then sends the partition's kill token in
+place of the block's tokens. The walker reports the fault and, if the partition's
+last record has not gone out, closes the partition with a fault record. Faults are
+still reported in block order, because the walker reports a table fault only after
+the scale pairs of all earlier blocks have returned.
+
+The burst issue gives a block to the port pair whose turn it is, or to the other
+pair when the first has no free reorder slot or address-queue room. A reorder slot
+is freed as soon as its burst is complete and its block has sent its first token,
+while the merge and the V pulls still read it. The next burst takes the slot at
+once. The read port holds a beat of that burst on the R channel (``rready`` low)
+until the old rows are read, which the memory latency normally covers, so the
+R channel is not held in the throughput runs.
+
+Fetch account
+~~~~~~~~~~~~~
+
+The bound monitor ``dv/sva/bza_fetch_account.sv`` reports, for every read port in
+every cycle, why the KV burst issue is not issuing to that port. It calls the
+DPI-C function ``bza_fetch_account(port, state)``, and the testbench counts the
+state in every cycle in which the port's R channel is idle. The first state that
+applies is reported.
+
+.. list-table:: Fetch account states
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - State
+     - Name
+     - Condition
+   * - 0
+     - issuing
+     - a burst is queued for the port this cycle or waits in its queue, or the
+       issue is taking a bypass record, a discarded record or a V burst
+   * - 1
+     - no slot
+     - every reorder slot of the port, or of the pair that the block needs, is
+       taken
+   * - 2
+     - meta limit
+     - a KV burst waits while the port has ``PORT_OUTSTANDING`` bursts outstanding,
+       some of them metadata
+   * - 3
+     - no block
+     - the walker has a partition but no block record ready
+   * - 4
+     - scale wait
+     - the walker's pending buffer is full of blocks waiting for their scale pairs,
+       or the merge head waits for its pair
+   * - 5
+     - credit
+     - the merge head waits for a query or drain credit
+   * - 6
+     - no partition
+     - the walker holds no partition
+   * - 7
+     - tracker
+     - the write tracker holds the KV burst
+
+Measured rates
+~~~~~~~~~~~~~~
+
+The read rate is measured as :doc:`interface` defines it, by the perf tests of
+``make perf`` (``dv/tests/cases/perf.list``). In these runs the bypass port of the
+fetch unit was tied to ``k_ready`` high with zero data, in place of the append path,
+so every job read positions L - n to L - 1 from the bypass port, failed its result
+check and reported append-committed 0. The rates count KV tokens read from memory,
+which these runs read as the design will.
+
+.. list-table:: Read rate, tokens per cycle
+   :header-rows: 1
+   :widths: 40 14 12 10 24
+
+   * - Workload
+     - Build
+     - Rate
+     - Target
+     - Test in ``make perf``
+   * - decode batch, 64 sequences, 1K to 32K, n = 1
+     - ROWS=8
+     - 0.797
+     - 0.90
+     - ``perf_decode_batch_n1``
+   * - 256 back-to-back 128-token jobs, n = 1
+     - ROWS=8, ROWS=32
+     - 0.721
+     - 0.75
+     - ``perf_short_jobs_n1``
+   * - 256 back-to-back 128-token jobs, n = 4
+     - ROWS=32
+     - 0.379
+     - 0.75
+     - ``perf_short_jobs_n4``
+
+The R channels of the four ports, summed, spent their cycles as follows. Idle
+cycles are split by the fetch account state.
+
+.. list-table:: R-channel cycles and idle cycles by state, all ports
+   :header-rows: 1
+   :widths: 30 23 23 24
+
+   * - Cycles
+     - decode batch, n = 1
+     - short jobs, n = 1
+     - short jobs, n = 4
+   * - KV beat
+     - 79.7%
+     - 72.1%
+     - 37.9%
+   * - metadata beat
+     - 2.2%
+     - 6.0%
+     - 10.5%
+   * - RVALID withheld by the memory model
+     - 9.1%
+     - 8.8%
+     - 5.4%
+   * - idle
+     - 8.9%
+     - 13.1%
+     - 46.2%
+   * - idle, 0 issuing
+     - 50,243
+     - 4,637
+     - 21,000
+   * - idle, 1 no slot
+     - 427,162
+     - 13,759
+     - 66,501
+   * - idle, 2 meta limit
+     - 4,598
+     - 699
+     - 154
+   * - idle, 3 no block
+     - 624
+     - 1,005
+     - 547
+   * - idle, 4 scale wait
+     - 3,635
+     - 993
+     - 0
+   * - idle, 5 credit
+     - 288
+     - 195
+     - 63,470
+   * - idle, 6 no partition
+     - 9,312
+     - 2,403
+     - 3,455
+
+No cycle was held by the write tracker or by a reused reorder slot. In the decode
+batch and the n = 1 short jobs, almost all idle cycles have every reorder slot of
+the port taken. A slot then holds either a burst still in its memory latency or a
+complete burst whose block waits behind an earlier block that is still arriving,
+because the merge sends tokens in order and the memory model interleaves the beats
+of the port's bursts. The walker, the scale reads and the metadata limit each cost
+less than 1% of the idle cycles. The gap between the measured rate and what the
+withheld and metadata cycles leave (0.887 for the decode batch, 0.852 for the short
+jobs) is therefore the reorder capacity of 8 slots of 32 beats per port against
+in-order consumption. With four query tokens, the merge waits for query and drain
+credits in 41% of the idle cycles, because the query loader reads 128 beats of Q
+and the write-back unit writes 128 output beats for every job, and neither keeps
+pace with 128-token jobs.

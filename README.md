@@ -41,11 +41,14 @@ ring    | job queue   |<--end---|           |            | walker     |
   partitions in the fetch path and holds jobs behind earlier appends of their
   sequence.
 - Block-table walker with a translation cache whose lines serve only the job that
-  filled them, scale-pair reads, and table and scale faults that end the job.
+  filled them, block records sent ahead of their scale pairs, appended positions
+  sent as bypass records, and table and scale faults that end the job.
 - Four read ports with KV and metadata queues (KV guaranteed 4 of 8 bursts), a
-  metadata hub that spreads every stream over the ports, 256-beat reorder buffers
-  per port, and token-ordered K and V streams with credits. Read errors, faults
-  and aborts end the partition with a kill token.
+  metadata hub that spreads every stream over the ports, write-tracker checks of
+  every checked read and KV burst before its port queue, 256-beat reorder buffers
+  per port whose slots are reused while their last rows are read, and
+  token-ordered K and V streams with credits that take appended tokens from the
+  bypass port. Read errors, faults and aborts end the partition with a kill token.
 - Query loader with double-buffered Q and the pre-scale factor.
 - Score array (32 x 128 BF16 x E4M3 products per cycle, carry-save trees and a
   Han-Carlson adder), online softmax with an integer reference maximum and a
@@ -64,10 +67,10 @@ ring    | job queue   |<--end---|           |            | walker     |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
 | row maximum moving mid-page | 3648 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.777 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
 | decode batch, n = 4, ROWS=32 build | 0.749 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.685 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.387 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 and ROWS=32 builds | 0.721 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.379 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -75,8 +78,11 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port). The decode-batch and
-short-job runs have the append flag set, as the targets require, while the append
-path is not built, so those jobs read every position from memory.
+short-job runs have the append flag set, as the targets require. The append path is
+not connected in this tree, so for these runs the fetch unit's bypass port was tied
+to ready with zero data. The jobs read positions L - n to L - 1 from that port
+instead of memory and fail their result checks, and the rates count the KV tokens
+read from memory. `doc/microarchitecture.rst` gives the fetch account of each run.
 
 ## Layout
 
@@ -117,12 +123,14 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   source tokens, and report append-committed 0. Every append test fails and is
   listed in `dv/tests/cases/known_issues.list`.
 - Completion records of one sequence are not yet held in descriptor order.
-- Sustained read rate of the decode batch is 0.777 tokens per cycle against 0.90
-  (0.749 with four query tokens), and 0.685 against 0.75 for back-to-back
-  128-token jobs (0.387 with four query tokens). Each partition still waits for
-  its block-table read, then its scale reads, then its KV reads, in series. The
-  0.90 target also equals the whole port supply that the R-channel stalls leave,
-  before any metadata is read.
+- Sustained read rate of the decode batch is 0.797 tokens per cycle against 0.90,
+  and 0.721 against 0.75 for back-to-back 128-token jobs (0.379 with four query
+  tokens). With one query token, almost every idle R-channel cycle has all 8
+  reorder slots of its port taken, by bursts in their memory latency or by complete
+  bursts that wait for in-order consumption. The walker, scale reads and metadata
+  limit cost less than 1% of the idle cycles. With four query tokens, 41% of the
+  idle cycles wait for query and drain credits. The 0.90 target also equals the
+  whole port supply that the R-channel stalls leave, before any metadata is read.
 - The whole compute array and the full design have not been synthesized or
   timed, and no layout has been run.
 - The NumPy float64 check runs over the reference model's outputs. The block's
