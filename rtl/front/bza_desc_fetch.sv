@@ -25,12 +25,14 @@ module bza_desc_fetch
     output logic             accept_valid,
     output logic [JOB_W-1:0] accept_job,
     output logic [     31:0] accept_tag,
+    output logic [SEQ_W-1:0] accept_seq,
 
     output logic                 finish_valid,
     output logic    [ JOB_W-1:0] finish_job,
     output status_e              finish_status,
     output logic    [      31:0] finish_tag,
     output logic    [ADDR_W-1:0] finish_addr,
+    output logic    [ SEQ_W-1:0] finish_seq,
 
     bza_job_if.source job_out,
     output logic dispatch_valid,
@@ -237,10 +239,12 @@ module bza_desc_fetch
   assign finish_status = v_err ? ST_READ_ERROR : invalid ? ST_DESC_INVALID : ST_ABORTED;
   assign finish_tag = v_err ? '0 : v_tag;
   assign finish_addr = v_addr;
+  assign finish_seq = v_seq;
 
   assign accept_valid = v_full && !finish_now && out_free;
   assign accept_job = v_job;
   assign accept_tag = v_tag;
+  assign accept_seq = v_seq;
 
   // job to the scheduler
   always_ff @(posedge clk) begin

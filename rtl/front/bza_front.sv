@@ -13,6 +13,7 @@ module bza_front
     bza_err_if.sink err[NUM_ERR_SRC],
 
     output logic [NUM_JOBS-1:0] job_kill,
+    output logic [NUM_JOBS-1:0] job_dep,
 
     output logic               seq_clear_valid,
     output logic [  SEQ_W-1:0] seq_clear_seq,
@@ -20,10 +21,14 @@ module bza_front
 
     input logic [NUM_PORTS-1:0] kv_beat,
 
+    input logic             append_start_valid,
+    input logic [JOB_W-1:0] append_start_job,
     input logic             append_done_valid,
     input logic [JOB_W-1:0] append_done_job,
     input logic             append_committed,
     input logic [     31:0] append_saturations,
+    input logic             append_failed_valid,
+    input logic [JOB_W-1:0] append_failed_job,
 
     output logic irq
 );
@@ -68,11 +73,13 @@ module bza_front
   logic accept_valid;
   logic [JOB_W-1:0] accept_job;
   logic [31:0] accept_tag;
+  logic [SEQ_W-1:0] accept_seq;
   logic finish_valid;
   logic [JOB_W-1:0] finish_job;
   status_e finish_status;
   logic [31:0] finish_tag;
   logic [ADDR_W-1:0] finish_addr;
+  logic [SEQ_W-1:0] finish_seq;
   logic dispatch_valid;
   logic [JOB_W-1:0] dispatch_job;
 
@@ -160,11 +167,13 @@ module bza_front
       .accept_valid(accept_valid),
       .accept_job(accept_job),
       .accept_tag(accept_tag),
+      .accept_seq(accept_seq),
       .finish_valid(finish_valid),
       .finish_job(finish_job),
       .finish_status(finish_status),
       .finish_tag(finish_tag),
       .finish_addr(finish_addr),
+      .finish_seq(finish_seq),
       .job_out(job_out),
       .dispatch_valid(dispatch_valid),
       .dispatch_job(dispatch_job)
@@ -180,11 +189,13 @@ module bza_front
       .accept_valid(accept_valid),
       .accept_job(accept_job),
       .accept_tag(accept_tag),
+      .accept_seq(accept_seq),
       .finish_valid(finish_valid),
       .finish_job(finish_job),
       .finish_status(finish_status),
       .finish_tag(finish_tag),
       .finish_addr(finish_addr),
+      .finish_seq(finish_seq),
       .dispatch_valid(dispatch_valid),
       .dispatch_job(dispatch_job),
       .end_valid(job_end.valid & rst_n),
@@ -197,10 +208,14 @@ module bza_front
       .abort_valid(abort_valid),
       .abort_index(abort_index),
       .abort_taken(abort_taken),
+      .append_start_valid(append_start_valid & rst_n),
+      .append_start_job(append_start_job),
       .append_valid(append_done_valid & rst_n),
       .append_job(append_done_job),
       .append_committed(append_committed),
       .append_saturations(append_saturations),
+      .append_failed_valid(append_failed_valid & rst_n),
+      .append_failed_job(append_failed_job),
       .record_ready(record_ready),
       .record_job(record_job),
       .record(record),
@@ -208,6 +223,7 @@ module bza_front
       .free_valid(done_valid),
       .free_job(done_job),
       .job_kill(job_kill),
+      .job_dep(job_dep),
       .idle(idle),
       .status_job(status_job),
       .status_word(status_word),

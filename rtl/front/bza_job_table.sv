@@ -13,12 +13,14 @@ module bza_job_table
     input logic             accept_valid,
     input logic [JOB_W-1:0] accept_job,
     input logic [     31:0] accept_tag,
+    input logic [SEQ_W-1:0] accept_seq,
 
     input logic                 finish_valid,
     input logic    [ JOB_W-1:0] finish_job,
     input status_e              finish_status,
     input logic    [      31:0] finish_tag,
     input logic    [ADDR_W-1:0] finish_addr,
+    input logic    [ SEQ_W-1:0] finish_seq,
 
     input logic             dispatch_valid,
     input logic [JOB_W-1:0] dispatch_job,
@@ -36,10 +38,14 @@ module bza_job_table
     input  logic [DESC_IDX_W-1:0] abort_index,
     output logic                  abort_taken,
 
+    input logic             append_start_valid,
+    input logic [JOB_W-1:0] append_start_job,
     input logic             append_valid,
     input logic [JOB_W-1:0] append_job,
     input logic             append_committed,
     input logic [     31:0] append_saturations,
+    input logic             append_failed_valid,
+    input logic [JOB_W-1:0] append_failed_job,
 
     output logic                    record_ready,
     output logic        [JOB_W-1:0] record_job,
@@ -50,6 +56,7 @@ module bza_job_table
     input logic [JOB_W-1:0] free_job,
 
     output logic [NUM_JOBS-1:0] job_kill,
+    output logic [NUM_JOBS-1:0] job_dep,
     output logic                idle,
 
     input  logic        [JOB_W-1:0] status_job,
@@ -78,6 +85,16 @@ module bza_job_table
   logic [NUM_JOBS-1:0] open;
   logic [NUM_JOBS-1:0] status_ok;
 
+  // sequence order and append state
+  logic [SEQ_W-1:0] seq[NUM_JOBS];
+  logic [JOB_W-1:0] pred[NUM_JOBS];
+  logic [NUM_JOBS-1:0] seq_known;
+  logic [NUM_JOBS-1:0] tail;
+  logic [NUM_JOBS-1:0] pred_valid;
+  logic [NUM_JOBS-1:0] append_wait;
+  logic [NUM_JOBS-1:0] waiting;
+  logic [NUM_JOBS-1:0] dep;
+
   always_comb begin
     for (int j = 0; j < NUM_JOBS; j++) begin
       in_use[j] = state[j] != JS_FREE;
@@ -87,7 +104,99 @@ module bza_job_table
   end
 
   assign job_kill = kill;
+  assign job_dep = dep;
   assign idle = in_use == '0;
+
+  // A job's sequence is known when its descriptor is validated or finished, which happens in
+  // descriptor order. Each job links to the youngest earlier job of its sequence that has no
+  // record yet, and its record waits until that job's record is taken.
+  logic order_valid;
+  logic [JOB_W-1:0] order_job;
+  logic [SEQ_W-1:0] order_seq;
+  logic [NUM_JOBS-1:0] tail_hit;
+  logic link_valid;
+  logic [JOB_W-1:0] link_job;
+
+  assign order_valid = accept_valid || (finish_valid && finish_status != ST_READ_ERROR);
+  assign order_job   = accept_valid ? accept_job : finish_job;
+  assign order_seq   = accept_valid ? accept_seq : finish_seq;
+
+  always_comb begin
+    link_job = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      tail_hit[j] = order_valid && tail[j] && open[j] && seq[j] == order_seq;
+      if (tail_hit[j]) begin
+        link_job = link_job | JOB_W'(j);
+      end
+    end
+    link_valid = tail_hit != '0;
+  end
+
+  // released by the record of the linked job
+  logic [NUM_JOBS-1:0] pred_done;
+
+  always_comb begin
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      pred_done[j] = record_take && pred_valid[j] && pred[j] == record_job;
+    end
+  end
+
+  // ended jobs that wait for an append or an earlier record
+  logic end_push;
+  logic finish_push;
+  logic [NUM_JOBS-1:0] late_ready;
+  logic [NUM_JOBS-1:0] late_pick;
+  logic late_push;
+  logic [JOB_W-1:0] late_job;
+
+  assign end_push = end_valid && !append_wait[end_job] && !pred_valid[end_job];
+  assign finish_push = finish_valid && !link_valid;
+
+  always_comb begin
+    late_ready = waiting & ~append_wait & ~pred_valid;
+    late_pick  = late_ready & ~(late_ready - NUM_JOBS'(1));
+    late_job   = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (late_pick[j]) begin
+        late_job = late_job | JOB_W'(j);
+      end
+    end
+  end
+
+  assign late_push = late_ready != '0;
+
+  // dependency marks, one cycle to look up the failed job and one to compare
+  logic mark_valid;
+  logic mark_known;
+  logic [SEQ_W-1:0] mark_seq;
+  logic [DESC_IDX_W-1:0] mark_desc;
+  logic [NUM_JOBS-1:0] dep_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid <= 1'b0;
+    end else begin
+      mark_valid <= append_failed_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mark_known <= seq_known[append_failed_job];
+    mark_seq   <= seq[append_failed_job];
+    mark_desc  <= desc_index[append_failed_job];
+  end
+
+  always_comb begin
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      logic [DESC_IDX_W-1:0] distance;
+      logic same_seq;
+      distance = desc_index[j] - mark_desc;
+      same_seq = (seq_known[j] && seq[j] == mark_seq) ||
+          (order_valid && order_job == JOB_W'(j) && order_seq == mark_seq);
+      dep_hit[j] = mark_valid && mark_known && open[j] && same_seq && distance != '0 &&
+          !distance[DESC_IDX_W-1];
+    end
+  end
 
   // first free entry
   always_comb begin
@@ -155,6 +264,9 @@ module bza_job_table
       if (new_status[j] == ST_OK && abort_hit[j]) begin
         new_status[j] = ST_ABORTED;
       end
+      if (new_status[j] == ST_OK && dep_hit[j]) begin
+        new_status[j] = ST_DEPENDENCY;
+      end
     end
   end
 
@@ -166,12 +278,24 @@ module bza_job_table
       end
       kill <= '0;
       recorded <= '0;
+      seq_known <= '0;
+      tail <= '0;
+      pred_valid <= '0;
+      append_wait <= '0;
+      waiting <= '0;
+      dep <= '0;
     end else begin
       for (int j = 0; j < NUM_JOBS; j++) begin
         if (free_valid && free_job == JOB_W'(j)) begin
           state[j] <= JS_FREE;
           kill[j] <= 1'b0;
           recorded[j] <= 1'b0;
+          seq_known[j] <= 1'b0;
+          tail[j] <= 1'b0;
+          pred_valid[j] <= 1'b0;
+          append_wait[j] <= 1'b0;
+          waiting[j] <= 1'b0;
+          dep[j] <= 1'b0;
         end else begin
           if (alloc_valid && alloc_job == JOB_W'(j)) begin
             state[j] <= JS_QUEUED;
@@ -182,11 +306,41 @@ module bza_job_table
           if ((finish_valid && finish_job == JOB_W'(j)) || (end_valid && end_job == JOB_W'(j))) begin
             state[j] <= JS_DONE;
           end
-          if (err_hit[j] || abort_hit[j]) begin
+          if (err_hit[j] || abort_hit[j] || dep_hit[j]) begin
             kill[j] <= 1'b1;
+          end
+          if (dep_hit[j]) begin
+            dep[j] <= 1'b1;
           end
           if (record_take && record_job == JOB_W'(j)) begin
             recorded[j] <= 1'b1;
+            tail[j] <= 1'b0;
+          end
+
+          if (order_valid && order_job == JOB_W'(j)) begin
+            seq_known[j] <= 1'b1;
+            tail[j] <= 1'b1;
+            pred_valid[j] <= link_valid;
+          end else begin
+            if (tail_hit[j]) begin
+              tail[j] <= 1'b0;
+            end
+            if (pred_done[j]) begin
+              pred_valid[j] <= 1'b0;
+            end
+          end
+
+          if (append_valid && append_job == JOB_W'(j)) begin
+            append_wait[j] <= 1'b0;
+          end else if (append_start_valid && append_start_job == JOB_W'(j) && in_use[j]) begin
+            append_wait[j] <= 1'b1;
+          end
+
+          if ((end_valid && end_job == JOB_W'(j) && !end_push) ||
+              (finish_valid && finish_job == JOB_W'(j) && !finish_push)) begin
+            waiting[j] <= 1'b1;
+          end else if (late_pick[j]) begin
+            waiting[j] <= 1'b0;
           end
         end
       end
@@ -216,23 +370,29 @@ module bza_job_table
           saturations[j] <= append_saturations;
         end
       end
+      if (order_valid && order_job == JOB_W'(j)) begin
+        seq[j]  <= order_seq;
+        pred[j] <= link_job;
+      end
     end
   end
 
-  // completion order, two ends may arrive in one cycle
+  // record order, up to three jobs become ready in one cycle
   logic [JOB_W-1:0] order[NUM_JOBS];
   logic [JOB_W:0] order_head;
   logic [JOB_W:0] order_tail;
   logic [JOB_W:0] second_tail;
+  logic [JOB_W:0] third_tail;
 
-  assign second_tail = order_tail + (JOB_W + 1)'(end_valid);
+  assign second_tail = order_tail + (JOB_W + 1)'(end_push);
+  assign third_tail  = second_tail + (JOB_W + 1)'(finish_push);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_head <= '0;
       order_tail <= '0;
     end else begin
-      order_tail <= second_tail + (JOB_W + 1)'(finish_valid);
+      order_tail <= third_tail + (JOB_W + 1)'(late_push);
       if (record_take) begin
         order_head <= order_head + 1'b1;
       end
@@ -240,11 +400,14 @@ module bza_job_table
   end
 
   always_ff @(posedge clk) begin
-    if (end_valid) begin
+    if (end_push) begin
       order[order_tail[JOB_W-1:0]] <= end_job;
     end
-    if (finish_valid) begin
+    if (finish_push) begin
       order[second_tail[JOB_W-1:0]] <= finish_job;
+    end
+    if (late_push) begin
+      order[third_tail[JOB_W-1:0]] <= late_job;
     end
   end
 
@@ -257,7 +420,7 @@ module bza_job_table
     record.tag = tag[record_job];
     record.phase = 1'b0;
     record.reserved = '0;
-    record.committed = committed[record_job];
+    record.committed = committed[record_job] && !dep[record_job];
     record.status = status[record_job];
     record.desc_index = desc_index[record_job];
   end

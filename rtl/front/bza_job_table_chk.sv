@@ -8,11 +8,16 @@ module bza_job_table_chk
     input logic [NUM_JOBS-1:0] recorded,
     input logic [NUM_JOBS-1:0] kill,
     input logic [NUM_JOBS-1:0] in_use,
+    input logic [NUM_JOBS-1:0] pred_valid,
+    input logic [NUM_JOBS-1:0] append_wait,
+    input logic [NUM_JOBS-1:0] waiting,
+    input logic [NUM_JOBS-1:0] dep,
 
     input logic             alloc_valid,
     input logic [JOB_W-1:0] alloc_job,
     input logic             dispatch_valid,
     input logic [JOB_W-1:0] dispatch_job,
+    input logic             accept_valid,
     input logic             finish_valid,
     input logic [JOB_W-1:0] finish_job,
     input logic             end_valid,
@@ -56,6 +61,18 @@ module bza_job_table_chk
   a_kill_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) (kill & ~in_use) == '0);
 
+  // records wait for the append and for earlier records of the sequence
+  a_record_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_take |-> !pred_valid[record_job] && !append_wait[record_job] && !waiting[record_job]);
+  a_accept_finish_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_valid && finish_valid));
+  a_dep_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) (dep & ~kill) == '0);
+  a_waiting_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (waiting & recorded) == '0 && (waiting & ~in_use) == '0);
+
 endmodule
 
 bind bza_job_table bza_job_table_chk u_job_table_chk (
@@ -65,10 +82,15 @@ bind bza_job_table bza_job_table_chk u_job_table_chk (
     .recorded(recorded),
     .kill(kill),
     .in_use(in_use),
+    .pred_valid(pred_valid),
+    .append_wait(append_wait),
+    .waiting(waiting),
+    .dep(dep),
     .alloc_valid(alloc_valid),
     .alloc_job(alloc_job),
     .dispatch_valid(dispatch_valid),
     .dispatch_job(dispatch_job),
+    .accept_valid(accept_valid),
     .finish_valid(finish_valid),
     .finish_job(finish_job),
     .end_valid(end_valid),

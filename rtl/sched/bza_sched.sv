@@ -12,6 +12,7 @@ module bza_sched
     bza_part_if.source part_walk,
     bza_part_if.source part_query,
     bza_part_if.source part_wb,
+    bza_part_if.source part_append,
 
     bza_retire_if.sink retire_walk,
     bza_retire_if.sink retire_query,
@@ -78,6 +79,7 @@ module bza_sched
   logic [JOB_W-1:0] issue_release_job;
 
   logic part_valid;
+  logic part_append_valid;
   part_t part;
   logic issue_fire;
   logic issue_first;
@@ -182,7 +184,9 @@ module bza_sched
       .walk_ready      (part_walk.ready),
       .query_ready     (part_query.ready),
       .wb_ready        (part_wb.ready),
+      .append_ready    (part_append.ready),
       .part_valid      (part_valid),
+      .append_valid    (part_append_valid),
       .part            (part),
       .fire            (issue_fire),
       .fire_first      (issue_first),
@@ -224,5 +228,7 @@ module bza_sched
   assign part_query.part = part;
   assign part_wb.valid = part_valid;
   assign part_wb.part = part;
+  assign part_append.valid = part_append_valid;
+  assign part_append.part = part;
 
 endmodule

@@ -20,6 +20,9 @@ module bza_sched_chk
     input logic  wb_valid,
     input logic  wb_ready,
     input part_t wb_part,
+    input logic  append_valid,
+    input logic  append_ready,
+    input part_t append_part,
 
     input logic [RETIRE_UNITS-1:0]            retire_valid,
     input logic [RETIRE_UNITS-1:0][JOB_W-1:0] retire_job,
@@ -123,6 +126,14 @@ module bza_sched_chk
       && LEN_W'(walk_part.first) + walk_part.tokens <= walk_part.job.len
       && walk_part.last == (LEN_W'(walk_part.first) + walk_part.tokens == walk_part.job.len));
 
+  // append channel, first partition of an append job only
+  a_append_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_valid |-> walk_valid && append_ready && append_part == walk_part);
+  a_append_every :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid |-> append_valid == (walk_part.job.append && walk_part.index == '0));
+
   // fetch path
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OCCUPANCY_W'(FETCH_SLOTS));
@@ -166,6 +177,9 @@ bind bza_sched bza_sched_chk u_chk (
     .wb_valid    (part_wb.valid),
     .wb_ready    (part_wb.ready),
     .wb_part     (part_wb.part),
+    .append_valid(part_append.valid),
+    .append_ready(part_append.ready),
+    .append_part (part_append.part),
     .retire_valid({retire_wb.valid, retire_fetch.valid, retire_query.valid, retire_walk.valid}),
     .retire_job  ({retire_wb.job, retire_fetch.job, retire_query.job, retire_walk.job}),
     .end_valid   (job_end.valid),

@@ -25,7 +25,9 @@ module bza_sched_issue
     input  logic  walk_ready,
     input  logic  query_ready,
     input  logic  wb_ready,
+    input  logic  append_ready,
     output logic  part_valid,
+    output logic  append_valid,
     output part_t part,
 
     output logic             fire,
@@ -63,10 +65,15 @@ module bza_sched_issue
   logic [LEN_W-1:0] left_next;
 
   assign killed = job_kill[job.job];
-  assign stop = current_valid && (killed || (failed && !started));
+  assign stop   = current_valid && (killed || (failed && !started));
 
+  // the append path takes the first partition of an append job with the other three
+  logic append_first;
+
+  assign append_first = job.append && !started;
   assign part_valid = rst_n && current_valid && !stop && occupancy < OCCUPANCY_W'(FETCH_SLOTS)
-      && walk_ready && query_ready && wb_ready;
+      && walk_ready && query_ready && wb_ready && (append_ready || !append_first);
+  assign append_valid = part_valid && append_first;
   assign fire = part_valid;
   assign fire_first = fire && !started;
 
