@@ -25,6 +25,7 @@ module tb_sched_env
   localparam int SETTLE = 8;
   localparam int END_BOUND = 80;
   localparam int KILL_BOUND = 16;
+  localparam int PROGRESS_CYCLES = 5000;
 
   typedef struct packed {
     int serial;
@@ -45,6 +46,7 @@ module tb_sched_env
   bza_part_if part_walk ();
   bza_part_if part_query ();
   bza_part_if part_wb ();
+  bza_part_if part_append ();
   bza_retire_if retire_walk ();
   bza_retire_if retire_query ();
   bza_retire_if retire_fetch ();
@@ -61,6 +63,7 @@ module tb_sched_env
       .part_walk            (part_walk),
       .part_query           (part_query),
       .part_wb              (part_wb),
+      .part_append          (part_append),
       .retire_walk          (retire_walk),
       .retire_query         (retire_query),
       .retire_fetch         (retire_fetch),
@@ -110,11 +113,14 @@ module tb_sched_env
   pending_t fail_events[$];
   int issued_total;
   int partitions;
+  int append_takes;
+  int append_stalls;
   int fetch_inflight;
   bit fetch_retire_driven;
   int current_serial;
   bit in_reset;
   int first_cycle_after_reset;
+  int last_progress;
 
   // requests from the test sequence
   int kill_requests[$];
@@ -123,6 +129,7 @@ module tb_sched_env
 
   // knobs
   int ready_percent;
+  int append_ready_percent;
   int present_percent;
   int retire_min[RETIRE_UNITS];
   int retire_max[RETIRE_UNITS];
@@ -246,7 +253,8 @@ module tb_sched_env
   endtask
 
   task automatic quiet_knobs();
-    ready_percent   = 100;
+    ready_percent = 100;
+    append_ready_percent = 100;
     present_percent = 100;
     for (int u = 0; u < RETIRE_UNITS; u++) begin
       retire_min[u] = 0;
@@ -264,6 +272,7 @@ module tb_sched_env
 
   task automatic noisy_knobs();
     ready_percent = 75;
+    append_ready_percent = 70;
     present_percent = 60;
     retire_min[UNIT_WALK] = 1;
     retire_max[UNIT_WALK] = 30;
@@ -372,8 +381,13 @@ module tb_sched_env
     int part_len;
     int first;
     int tokens;
+    if (part_walk.ready && part_query.ready && part_wb.ready && !part_append.ready &&
+        current_serial >= 0 && !part_walk.valid) begin
+      append_stalls++;
+    end
     if (!part_walk.valid) begin
-      check(!part_query.valid && !part_wb.valid, "partition valid on only some channels");
+      check(!part_query.valid && !part_wb.valid && !part_append.valid,
+            "partition valid on only some channels");
       return;
     end
     part = part_walk.part;
@@ -381,6 +395,13 @@ module tb_sched_env
     check(part_walk.ready && part_query.ready && part_wb.ready,
           "partition offered while a sink was not ready");
     check(part == part_query.part && part == part_wb.part, "channels carry different partitions");
+    check(part_append.valid == (part.job.append && part.index == '0),
+          "part_append valid exactly for the first partition of an append job");
+    if (part_append.valid) begin
+      check(part_append.ready, "partition offered to the append path while it was not ready");
+      check(part_append.part == part, "append channel carries a different partition");
+      append_takes++;
+    end
     serial = id_serial[part.job.job];
     check(serial >= 0 && record_accept[serial] >= 0 && record_end[serial] < 0,
           "partition of a job not in flight");
@@ -570,6 +591,7 @@ module tb_sched_env
     part_walk.ready  <= !reset_cycle && rand_percent(ready_percent);
     part_query.ready <= !reset_cycle && rand_percent(ready_percent);
     part_wb.ready    <= !reset_cycle && rand_percent(ready_percent);
+    part_append.ready <= !reset_cycle && rand_percent(append_ready_percent);
 
     retire_walk.valid  <= 1'b0;
     retire_query.valid <= 1'b0;
@@ -684,7 +706,7 @@ module tb_sched_env
     if (!rst_n) begin
       check(
           !job_in.ready && !part_walk.valid && !part_query.valid && !part_wb.valid
-            && !job_end.valid,
+            && !part_append.valid && !job_end.valid,
           "handshake output active in reset");
       if (!in_reset) reset_model();
       in_reset = 1'b1;
@@ -692,6 +714,12 @@ module tb_sched_env
     end else begin
       if (in_reset) first_cycle_after_reset = cycle;
       in_reset = 1'b0;
+      if ((job_in.valid && job_in.ready) || part_walk.valid || job_end.valid || idle()) begin
+        last_progress = cycle;
+      end else if (cycle - last_progress > PROGRESS_CYCLES) begin
+        $display("%m: no accept, issue or job end for %0d cycles", PROGRESS_CYCLES);
+        $fatal(1, "progress watchdog");
+      end
       sample_accept();
       sample_issue();
       if (fetch_retire_driven) fetch_inflight--;
@@ -831,6 +859,30 @@ module tb_sched_env
         "held jobs started out of order");
   endtask
 
+  task automatic test_append_channel();
+    int appender;
+    int plain_job;
+    int held;
+    int begin_cycle;
+    quiet_knobs();
+    append_ready_percent = 0;
+    add_job(12, 1'b1, 3 * 16, 16, appender);
+    add_job(13, 1'b0, 2 * 16, 16, plain_job);
+    add_job(12, 1'b0, 16, 16, held);
+    wait_cycles(60);
+    check(record_first_issue[appender] < 0, "append job issued while part_append was not ready");
+    check(record_first_issue[plain_job] < 0, "job issued past the stalled first partition");
+    begin_cycle = cycle;
+    append_ready_percent = 100;
+    wait_idle();
+    check(record_first_issue[appender] > begin_cycle, "append job did not issue once ready");
+    check(record_issued[plain_job] == 2 && record_status[plain_job] == ST_OK,
+          "job without append after the stall");
+    check(record_first_issue[held] > record_resolve[appender],
+          "job issued before the append of its sequence was resolved");
+    quiet_knobs();
+  endtask
+
   task automatic test_append_failure();
     int appender;
     int waiting  [2];
@@ -967,6 +1019,11 @@ module tb_sched_env
       if (!record_abandoned[s]) check(record_end[s] >= 0, "job never ended");
     end
     check(fetch_inflight == 0, "fetch path not empty at the end");
+    check(append_takes != 0 && append_stalls != 0, $sformatf(
+          "append channel exercised (%0d taken, %0d cycles stalled on its ready)",
+          append_takes,
+          append_stalls
+          ));
   endtask
 
   initial begin
@@ -978,8 +1035,11 @@ module tb_sched_env
     num_records = 0;
     open_records = 0;
     partitions = 0;
+    append_takes = 0;
+    append_stalls = 0;
     in_reset = 1'b0;
     first_cycle_after_reset = -1;
+    last_progress = 0;
     rst_n = 1'b0;
     job_kill = '0;
     quiet_knobs();
@@ -991,6 +1051,7 @@ module tb_sched_env
     test_back_to_back();
     test_fetch_limit();
     test_hold_and_pass();
+    test_append_channel();
     test_append_failure();
     test_kill();
     test_random(400);
