@@ -24,4 +24,5 @@ rtl/if/bza_bypass_if.sv
 -f rtl/qload/qload.f
 -f rtl/compute/compute.f
 -f rtl/wb/wb.f
+-f rtl/append/append.f
 rtl/bza_top.sv

@@ -5,3 +5,4 @@
 -f rtl/qload/qload_chk.f
 -f rtl/compute/compute_chk.f
 -f rtl/wb/wb_chk.f
+-f rtl/append/append_chk.f

@@ -113,8 +113,24 @@ module bza_top
   bza_kv_if kv ();
   bza_query_if #(.ROWS(ROWS)) query ();
   bza_drain_if #(.ROWS(ROWS)) drain ();
+  bza_part_if part_append ();
+  bza_track_if track[NUM_READ_CHECKS] ();
+  bza_track_if track_write ();
+  bza_rsv_if rsv ();
+  bza_bypass_if bypass ();
 
   logic [NUM_JOBS-1:0] job_kill;
+  logic [NUM_JOBS-1:0] job_dep;
+  logic append_start_valid;
+  logic [JOB_W-1:0] append_start_job;
+  logic append_reserved_valid;
+  logic [JOB_W-1:0] append_reserved_job;
+  logic append_failed_valid;
+  logic [JOB_W-1:0] append_failed_job;
+  logic append_done_valid;
+  logic [JOB_W-1:0] append_done_job;
+  logic append_committed;
+  logic [31:0] append_saturations;
   logic seq_clear_valid;
   logic [SEQ_W-1:0] seq_clear_seq;
   logic [NUM_SEQ-1:0] seq_failed;
@@ -215,37 +231,6 @@ module bza_top
   assign axi_wr.bvalid = m_axi_wr_bvalid;
   assign m_axi_wr_bready = axi_wr.bready;
 
-  // append path not built: its read, write and error channels stay idle
-  assign meta[META_REQ_SOURCE].req_valid = 1'b0;
-  assign meta[META_REQ_SOURCE].req_addr = '0;
-  assign meta[META_REQ_SOURCE].req_beats_m1 = '0;
-  assign meta[META_REQ_SOURCE].req_narrow = 1'b0;
-  assign meta[META_REQ_SOURCE].req_job = '0;
-  assign meta[META_REQ_SOURCE].req_check = 1'b0;
-  assign meta[META_REQ_SOURCE].rsp_ready = 1'b1;
-  assign meta[META_REQ_APPEND_SCALE].req_valid = 1'b0;
-  assign meta[META_REQ_APPEND_SCALE].req_addr = '0;
-  assign meta[META_REQ_APPEND_SCALE].req_beats_m1 = '0;
-  assign meta[META_REQ_APPEND_SCALE].req_narrow = 1'b0;
-  assign meta[META_REQ_APPEND_SCALE].req_job = '0;
-  assign meta[META_REQ_APPEND_SCALE].req_check = 1'b0;
-  assign meta[META_REQ_APPEND_SCALE].rsp_ready = 1'b1;
-  assign writer[WRITER_APPEND].awid = WID_APPEND;
-  assign writer[WRITER_APPEND].awaddr = '0;
-  assign writer[WRITER_APPEND].awlen = '0;
-  assign writer[WRITER_APPEND].awsize = 3'd6;
-  assign writer[WRITER_APPEND].awburst = 2'b01;
-  assign writer[WRITER_APPEND].awvalid = 1'b0;
-  assign writer[WRITER_APPEND].wdata = '0;
-  assign writer[WRITER_APPEND].wstrb = '0;
-  assign writer[WRITER_APPEND].wlast = 1'b0;
-  assign writer[WRITER_APPEND].wvalid = 1'b0;
-  assign writer[WRITER_APPEND].bready = 1'b1;
-  assign err[ERR_SRC_APPEND].valid = 1'b0;
-  assign err[ERR_SRC_APPEND].job = '0;
-  assign err[ERR_SRC_APPEND].status = ST_OK;
-  assign err[ERR_SRC_APPEND].addr = '0;
-
   // register file and job queue
   bza_front front (
       .clk(clk),
@@ -257,25 +242,33 @@ module bza_top
       .job_end(job_end),
       .err(err),
       .job_kill(job_kill),
+      .job_dep(job_dep),
       .seq_clear_valid(seq_clear_valid),
       .seq_clear_seq(seq_clear_seq),
       .seq_failed(seq_failed),
       .kv_beat(kv_beat),
-      .append_done_valid(1'b0),
-      .append_done_job('0),
-      .append_committed(1'b0),
-      .append_saturations('0),
+      .append_start_valid(append_start_valid),
+      .append_start_job(append_start_job),
+      .append_done_valid(append_done_valid),
+      .append_done_job(append_done_job),
+      .append_committed(append_committed),
+      .append_saturations(append_saturations),
+      .append_failed_valid(append_failed_valid),
+      .append_failed_job(append_failed_job),
       .irq(irq)
   );
 
   // scheduler
-  bza_sched sched (
+  bza_sched #(
+      .RESERVE_AT_ISSUE(1'b0)
+  ) sched (
       .clk(clk),
       .rst_n(rst_n),
       .job_in(jobs),
       .part_walk(part_walk),
       .part_query(part_query),
       .part_wb(part_wb),
+      .part_append(part_append),
       .retire_walk(retire_walk),
       .retire_query(retire_query),
       .retire_fetch(retire_fetch),
@@ -285,10 +278,10 @@ module bza_top
       .seq_clear_valid(seq_clear_valid),
       .seq_clear_seq(seq_clear_seq),
       .seq_failed(seq_failed),
-      .append_reserved_valid(1'b0),
-      .append_reserved_job('0),
-      .append_failed_valid(1'b0),
-      .append_failed_job('0)
+      .append_reserved_valid(append_reserved_valid),
+      .append_reserved_job(append_reserved_job),
+      .append_failed_valid(append_failed_valid),
+      .append_failed_job(append_failed_job)
   );
 
   // block-table walker
@@ -331,7 +324,9 @@ module bza_top
       .retire(retire_fetch),
       .err(err[ERR_SRC_FETCH]),
       .job_kill(job_kill),
-      .kv_beat(kv_beat)
+      .kv_beat(kv_beat),
+      .track(track),
+      .bypass(bypass)
   );
 
   // score, softmax and PV
@@ -358,6 +353,41 @@ module bza_top
       .retire(retire_wb),
       .err(err[ERR_SRC_WB]),
       .job_kill(job_kill)
+  );
+
+  // append path and write tracker
+  bza_append append (
+      .clk(clk),
+      .rst_n(rst_n),
+      .part(part_append),
+      .source_rd(meta[META_REQ_SOURCE]),
+      .scale_rd(meta[META_REQ_APPEND_SCALE]),
+      .wr(writer[WRITER_APPEND]),
+      .rsv(rsv),
+      .write_check(track_write),
+      .bypass(bypass),
+      .err(err[ERR_SRC_APPEND]),
+      .job_end(job_end),
+      .job_kill(job_kill),
+      .job_dep(job_dep),
+      .append_start_valid(append_start_valid),
+      .append_start_job(append_start_job),
+      .append_reserved_valid(append_reserved_valid),
+      .append_reserved_job(append_reserved_job),
+      .append_failed_valid(append_failed_valid),
+      .append_failed_job(append_failed_job),
+      .append_done_valid(append_done_valid),
+      .append_done_job(append_done_job),
+      .append_committed(append_committed),
+      .append_saturations(append_saturations)
+  );
+
+  bza_tracker tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rsv(rsv),
+      .read_check(track),
+      .write_check(track_write)
   );
 
   // write arbiter
