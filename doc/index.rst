@@ -8,5 +8,6 @@ Berezina-ATTN
    microarchitecture
    scheduler
    compute
+   append
    ordering_model
    design_review

@@ -1,0 +1,202 @@
+Append path
+===========
+
+The append path (``bza_append``, ``rtl/append/``) writes the source tokens of an
+append job into the job's tail pages and hands the quantized tokens to the token
+merge. It takes the first partition of each append job from the scheduler, holds
+the job in one of ``BYPASS_JOBS`` slots, and moves it through six stages, each of
+which serves the slots in the order in which they were taken. A job that waits in
+one stage does not stop older jobs in later stages, so the reads, the
+quantization and the writes of up to four jobs overlap with each other and with
+the KV stream.
+
+Job flow
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - take
+     - ``part.ready`` is high while a slot is free. The slot records the job and
+       splits positions L - n to L - 1 into at most two pages. ``append_start`` is
+       pulsed one cycle later.
+   * - table
+     - One 64-byte read of the block-table line per page through requester 4
+       (``META_REQ_SOURCE``). The entry is taken from its lane of the beat.
+   * - reserve
+     - The entries are checked as the walker checks them (bit 31 clear, even,
+       e + 2H - 1 below ``POOL_PAGES``). The tracker ranges are then reserved one
+       per handshake, in this order: the scale pair of the page that the job
+       opens, K and V of the first page, K and V of the second page. The last
+       handshake pulses ``append_reserved``.
+   * - fetch
+     - The source read (8n beats) through requester 4, and for a first page that
+       the job did not open, the scale-pair read (narrow, ``req_check`` set)
+       through requester 6. Both are sent only after the reservation.
+   * - quantize
+     - Page scales and reciprocals, then the 8n source beats through 32 E4M3
+       lanes into the bypass buffer.
+   * - write
+     - Each range is checked on ``write_check``, then sent as one burst with AWID
+       ``WID_APPEND``: a K or V burst of two beats per token, or the scale pair as
+       one beat with 8 strobed bytes.
+
+Source beats are written into a 128 x 512-bit source buffer (``bza_ram_1r1w``)
+at slot x 32 + beat as they arrive. Two pipeline stages behind the buffer write,
+every beat is checked for an exponent field of 255 and its largest magnitude is
+taken. Only the beats of the token that opens a page update the slot's K and V
+maximum.
+
+Scales and quantization
+-----------------------
+
+Two restoring dividers (``bza_append_div``), one for K and one for V, produce one
+quotient bit per cycle. Each division takes 29 cycles: one to load, 26 quotient
+bits and one to round. The dividers run these steps in turn, skipping those the
+job does not need:
+
+#. the scale of the opened page, amax / 448, with results below 2^-126 replaced
+   by 2^-126 (an amax of 0 is divided as a value far below that floor);
+#. the reciprocal of the opened page's scale;
+#. the reciprocal of the tail page's scale, read from the scale table.
+
+Each quotient is formed from 24-bit significands with 26 quotient bits and a
+sticky bit, and rounded once. A reciprocal of a scale above 2^126 is subnormal and
+is rounded at its own position.
+
+Each lane (``bza_append_lane``) has three register stages: the 8 x 24-bit product
+of the source significand and the reciprocal, the binade of the product and the
+E4M3 quantum (at least 2^-9), and the shift, the rounding and the encoding. A
+product at or above 2^9, or one in [256, 512) whose rounded significand reaches
+15, saturates to 0x7E or 0xFE and is counted. The counts are kept per range, and a
+range's count is added to the job's total when its burst address is sent.
+
+Bypass buffer
+-------------
+
+The bypass buffer holds the quantized K and V of every slot as 32-byte quarters in
+flops (4 slots x 4 tokens x 2 x 4 quarters, 32 kbit). The lookups on
+``bza_bypass_if`` are combinational, which the token merge relies on: ``k_ready``,
+``k_data``, ``k_scale`` and ``v_scale`` follow ``k_job`` and ``k_index`` in the
+same cycle, and ``v_data`` follows ``v_job`` and ``v_index``. A token becomes ready
+when its last V quarter is written, which is after its page scales are set. The
+write stage reads its data beats from the same buffer, so memory and compute see
+the same bytes.
+
+Failures and release
+--------------------
+
+A slot fails at most once and keeps its first cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Cause
+     - Status on ``err``
+     - Error address
+   * - block-table read error
+     - READ_ERROR
+     - the table line
+   * - bad block-table entry
+     - TABLE_FAULT
+     - the entry
+   * - source read error
+     - READ_ERROR
+     - the first address of the failing burst
+   * - source value with exponent 255
+     - SOURCE_INVALID
+     - 0
+   * - scale-pair read error
+     - READ_ERROR
+     - the pair
+   * - scale not a positive normal
+     - SCALE_FAULT
+     - the pair, plus 4 when only V is bad
+   * - write error response
+     - WRITE_ERROR
+     - the burst address
+   * - kill before ``append_reserved``, or kill with ``job_dep`` set
+     - none
+     -
+
+A failed slot pulses ``append_failed`` once and sends no further request or
+burst. Responses to requests already sent are still taken, and a burst whose
+address was sent completes its data beats. The job's ranges are released in one
+``release_valid`` pulse once no burst of the job is outstanding and at least
+``DEP_MARK_LATENCY`` + 1 cycles after the ``append_failed`` pulse. A range whose
+write returns OKAY is freed at its response, unless the job has failed by then. A
+kill without ``job_dep`` after the reservation does not fail the append, so its
+writes complete.
+
+``append_done`` is pulsed for every taken job once the write stage has passed it
+and it has no burst outstanding, and for a failed job only after its release. It
+carries ``append_committed`` (the job did not fail) and the saturation count of the
+bursts that were sent. A slot is freed when ``append_done`` has been sent, the
+job's ``job_end`` has been seen and every read of the job has been answered.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - Port
+     - Dir
+     - Use
+   * - ``part`` (``bza_part_if.sink``)
+     - in
+     - first partition of each append job
+   * - ``source_rd``, ``scale_rd`` (``bza_rd_if.requester``)
+     - out
+     - requesters 4 and 6 of the read hub
+   * - ``wr`` (``bza_axi_wr_if.manager``)
+     - out
+     - writer ``WRITER_APPEND`` of the write arbiter
+   * - ``rsv`` (``bza_rsv_if.append``)
+     - out
+     - reservations, frees and releases in the tracker
+   * - ``write_check`` (``bza_track_if.client``)
+     - out
+     - write check of the tracker
+   * - ``bypass`` (``bza_bypass_if.append``)
+     - in, out
+     - lookups of the token merge
+   * - ``err`` (``bza_err_if.source``)
+     - out
+     - ``err[ERR_SRC_APPEND]`` of the job queue
+   * - ``job_end`` (``bza_jobend_if.sink``)
+     - in
+     - the scheduler's job ends, monitored
+   * - ``job_kill``, ``job_dep``
+     - in
+     - kill and dependency vectors of the job queue
+   * - ``append_start_valid``, ``append_start_job``
+     - out
+     - to the job queue
+   * - ``append_reserved_valid``, ``append_reserved_job``
+     - out
+     - to the scheduler
+   * - ``append_failed_valid``, ``append_failed_job``
+     - out
+     - to the scheduler and the job queue
+   * - ``append_done_valid``, ``append_done_job``, ``append_committed``,
+       ``append_saturations``
+     - out
+     - to the job queue
+
+Verification
+------------
+
+``make unit-append`` runs ``dv/unit/append/tb_append.sv`` against the divider and
+one lane. The lane is compared on 40,000 random samples, including zeros,
+subnormal reciprocals and the values around 464, with a search over every finite
+E4M3 code. The page-scale division is run for every finite BF16 magnitude, and the
+reciprocal for 4,000 random normal scales, and each quotient is checked exactly
+with integer arithmetic to lie within half an ulp, with ties to even. The checkers
+``bza_append_chk`` and ``bza_append_write_chk`` are bound in every simulation of
+the top level.
