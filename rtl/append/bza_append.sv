@@ -28,7 +28,7 @@ module bza_append
 );
 
   localparam int unsigned AGE_W = $clog2(DEP_MARK_LATENCY + 2);
-  localparam int unsigned FAIL_SOURCES = 6;
+  localparam int unsigned FAIL_SOURCES = 5;
 
   // slots
   logic [BYPASS_JOBS-1:0] slot_valid;
@@ -403,7 +403,7 @@ module bza_append
       fail_now_info[slot].report = 1'b0;
       fail_now_info[slot].status = ST_DEPENDENCY;
       fail_now_info[slot].addr = '0;
-      for (int source = FAIL_SOURCES - 2; source >= 0; source--) begin
+      for (int source = FAIL_SOURCES - 1; source >= 0; source--) begin
         if (fail_event[source] && fail_event_slot[source] == SLOT_W'(slot)) begin
           fail_now[slot] = 1'b1;
           fail_now_info[slot] = fail_event_info[source];
@@ -415,10 +415,6 @@ module bza_append
       end
     end
   end
-
-  assign fail_event[5] = 1'b0;
-  assign fail_event_slot[5] = '0;
-  assign fail_event_info[5] = '0;
 
   // one failure pulse, release and done report per cycle
   logic [BYPASS_JOBS-1:0] pulse_want;
