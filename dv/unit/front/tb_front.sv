@@ -3,6 +3,7 @@ module tb_front;
 
   localparam string SEED_NAME = "front-unit-a";
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam longint unsigned PROGRESS_CYCLES = 20_000;
   localparam int unsigned WAIT_LIMIT = 100_000;
 
   // register map, typed in from the specification
@@ -82,6 +83,24 @@ module tb_front;
     end
   end
 
+  // Progress watchdog: while announced descriptors have no record, some grant, response or
+  // record must move within PROGRESS_CYCLES, so a hang ends the run at once.
+  longint unsigned last_progress;
+
+  always @(posedge clk) begin
+    if (!rst_n || announced <= records_acked || (desc_rd.req_valid && desc_rd.req_ready) ||
+        (desc_rd.rsp_valid && desc_rd.rsp_ready) || (job_if.valid && job_if.ready) ||
+        job_end.valid || append_done_valid || (cpl_wr.awvalid && cpl_wr.awready) ||
+        (cpl_wr.bvalid && cpl_wr.bready)) begin
+      last_progress <= cycle;
+    end else if (cycle - last_progress > PROGRESS_CYCLES) begin
+      $display(
+          "tb_front: no progress for %0d cycles at cycle %0d (%0d announced, %0d acknowledged)",
+          PROGRESS_CYCLES, cycle, announced, records_acked);
+      $fatal(1, "progress watchdog");
+    end
+  end
+
   // scoring
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -141,6 +160,11 @@ module tb_front;
   logic [JOB_W-1:0] append_done_job;
   logic append_committed;
   logic [31:0] append_saturations;
+  logic append_start_valid;
+  logic [JOB_W-1:0] append_start_job;
+  logic append_failed_valid;
+  logic [JOB_W-1:0] append_failed_job;
+  logic [NUM_JOBS-1:0] job_dep;
   logic irq;
 
   bza_front dut (
@@ -153,14 +177,19 @@ module tb_front;
       .job_end(job_end),
       .err(err),
       .job_kill(job_kill),
+      .job_dep(job_dep),
       .seq_clear_valid(seq_clear_valid),
       .seq_clear_seq(seq_clear_seq),
       .seq_failed(seq_failed),
       .kv_beat(kv_beat),
+      .append_start_valid(append_start_valid),
+      .append_start_job(append_start_job),
       .append_done_valid(append_done_valid),
       .append_done_job(append_done_job),
       .append_committed(append_committed),
       .append_saturations(append_saturations),
+      .append_failed_valid(append_failed_valid),
+      .append_failed_job(append_failed_job),
       .irq(irq)
   );
 
@@ -208,6 +237,12 @@ module tb_front;
     bit reported;
     bit committed;
     logic [31:0] saturations;
+    bit done_late;
+    bit done_hold;
+    bit dep_expected;
+    bit started;
+    longint unsigned end_cycle;
+    longint unsigned done_cycle;
     bit burst_head;
     int burst_job;
     bit dispatched;
@@ -224,6 +259,8 @@ module tb_front;
   int posted_count;
   int done_count;
   int end_order[$];
+  status_e last_status;
+  int seq_last_record[int];
   int records_aw;
   int records_acked;
   longint unsigned last_ack_cycle;
@@ -380,6 +417,7 @@ module tb_front;
   b_t b_q[$];
   logic [7:0] cpl_mem[longint unsigned];
   bit cpl_err_record[int];
+  longint unsigned aw_cycle[int];
   bit cpl_hold = 1'b0;
   int cpl_ready_pct = 80;
   int b_latency_min = 1;
@@ -412,6 +450,7 @@ module tb_front;
           check(records_aw < cpl_cons_seen + size,
                 "a record is written only while the ring has room");
           aw_q.push_back('{cpl_wr.awaddr, record_addr, records_aw});
+          aw_cycle[records_aw] = cycle;
           records_aw++;
         end
         if (cpl_wr.wvalid && cpl_wr.wready) begin
@@ -458,12 +497,25 @@ module tb_front;
   } active_t;
 
   active_t active[int];
+  int late_done[$];
+  int fail_pulses[$];
   int sched_ready_pct = 80;
   int end_delay_min = 1;
   int end_delay_max = 30;
   int kill_delay_min = 1;
   int kill_delay_max = 8;
   int last_dispatched;
+
+  // the append path reports every append that it took
+  task automatic send_append_done(input int n);
+    append_done_valid <= 1'b1;
+    append_done_job <= JOB_W'(plan[n].job);
+    append_committed <= plan[n].committed;
+    append_saturations <= plan[n].saturations;
+    plan[n].reported   = 1'b1;
+    plan[n].done_cycle = cycle;
+    count_saturated += plan[n].saturations;
+  endtask
 
   function automatic void sched_accept(input job_t job);
     int n;
@@ -498,6 +550,7 @@ module tb_front;
         "configuration is copied into the job at validation");
     plan[n].dispatched = 1'b1;
     plan[n].job = int'(job.job);
+    plan[n].started = plan[n].append_report;
     last_dispatched = n;
     active[int'(job.job)] = '{
         n,
@@ -516,11 +569,25 @@ module tb_front;
         job_if.ready <= 1'b0;
         job_end.valid <= 1'b0;
         append_done_valid <= 1'b0;
+        append_start_valid <= 1'b0;
+        append_failed_valid <= 1'b0;
         active.delete();
+        late_done.delete();
+        fail_pulses.delete();
       end else begin
         pick = -1;
+        append_start_valid  <= 1'b0;
+        append_failed_valid <= 1'b0;
         if (job_if.valid && job_if.ready) begin
           sched_accept(job_if.job);
+          if (plan[last_dispatched].started) begin
+            append_start_valid <= 1'b1;
+            append_start_job   <= job_if.job.job;
+          end
+        end
+        if (fail_pulses.size() != 0) begin
+          append_failed_valid <= 1'b1;
+          append_failed_job   <= JOB_W'(fail_pulses.pop_front());
         end
         foreach (active[j]) begin
           if (job_kill[j] && !active[j].killed) begin
@@ -535,15 +602,13 @@ module tb_front;
         end
         job_end.valid <= 1'b0;
         append_done_valid <= 1'b0;
-        if (pick >= 0) begin
+        if (late_done.size() != 0 && !plan[late_done[0]].done_hold &&
+            cycle >= plan[late_done[0]].done_cycle) begin
+          send_append_done(late_done.pop_front());
+        end else if (pick >= 0) begin
           n = active[pick].n;
-          if (plan[n].append_report && !active[pick].killed && !plan[n].reported) begin
-            append_done_valid <= 1'b1;
-            append_done_job <= JOB_W'(pick);
-            append_committed <= plan[n].committed;
-            append_saturations <= plan[n].saturations;
-            plan[n].reported = 1'b1;
-            count_saturated += plan[n].saturations;
+          if (plan[n].append_report && !plan[n].done_late && !plan[n].reported) begin
+            send_append_done(n);
           end else begin
             job_end.valid <= 1'b1;
             job_end.job   <= JOB_W'(pick);
@@ -556,6 +621,11 @@ module tb_front;
               job_end.status <= ST_OK;
             end
             end_order.push_back(n);
+            plan[n].end_cycle = cycle;
+            if (plan[n].append_report && !plan[n].reported) begin
+              plan[n].done_cycle = cycle + 64'(between(1, 60));
+              late_done.push_back(n);
+            end
             active.delete(pick);
           end
         end
@@ -743,6 +813,8 @@ module tb_front;
     hub_err_line.delete();
     cpl_mem.delete();
     cpl_err_record.delete();
+    aw_cycle.delete();
+    seq_last_record.delete();
     sw_prod = 0;
     sw_cpl_cons = 0;
     announced = 0;
@@ -890,6 +962,7 @@ module tb_front;
     bit hold;
     bit dependency;
     bit append_report;
+    bit done_late;
     bit committed;
     logic [31:0] saturations;
   } submit_t;
@@ -902,6 +975,7 @@ module tb_front;
     s.hold = 1'b0;
     s.dependency = 1'b0;
     s.append_report = 1'b0;
+    s.done_late = 1'b0;
     s.committed = 1'b0;
     s.saturations = '0;
     return s;
@@ -915,6 +989,7 @@ module tb_front;
     end
     s.dependency = chance(10);
     s.append_report = s.d.append[0] && chance(70);
+    s.done_late = chance(50);
     s.committed = chance(80);
     s.saturations = chance(50) ? 32'(below(300)) : 32'd0;
     return s;
@@ -935,6 +1010,12 @@ module tb_front;
     p.hold = s.hold;
     p.dependency = s.dependency;
     p.append_report = s.append_report;
+    p.done_late = s.done_late;
+    p.done_hold = 1'b0;
+    p.dep_expected = 1'b0;
+    p.started = 1'b0;
+    p.end_cycle = 0;
+    p.done_cycle = 0;
     p.reported = 1'b0;
     p.committed = s.committed;
     p.saturations = s.saturations;
@@ -1004,6 +1085,7 @@ module tb_front;
     n = n_of_index[int'(rec[15:0])];
     check(!plan[n].done, $sformatf("descriptor %0d has exactly one record", n));
     st = status_e'(rec[23:16]);
+    last_status = st;
     if (plan[n].either) begin
       check(st == plan[n].status || st == plan[n].other_status, $sformatf(
             "descriptor %0d status %0d, expected %0d or %0d",
@@ -1018,14 +1100,32 @@ module tb_front;
     end
     check(rec[63:32] == (plan[n].read_error ? 32'd0 : plan[n].d.tag), $sformatf(
           "descriptor %0d tag", n));
-    check(rec[24] == (plan[n].reported && plan[n].committed), $sformatf(
+    check(rec[24] == (plan[n].reported && plan[n].committed && !plan[n].dep_expected), $sformatf(
           "descriptor %0d append-committed bit", n));
     check(rec[95:64] == (plan[n].reported ? plan[n].saturations : 32'd0), $sformatf(
           "descriptor %0d saturation count", n));
     if (plan[n].dispatched) begin
-      check(end_order.size() != 0 && end_order[0] == n, $sformatf(
-            "descriptor %0d recorded in the order its job ended", n));
-      if (end_order.size() != 0) void'(end_order.pop_front());
+      int position[$];
+      position = end_order.find_first_index(x) with (x == n);
+      check(position.size() != 0, $sformatf("descriptor %0d recorded after its job ended", n));
+      if (position.size() != 0) end_order.delete(position[0]);
+      check(aw_cycle.exists(k) && aw_cycle[k] > plan[n].end_cycle, $sformatf(
+            "descriptor %0d record written after its job end", n));
+      if (plan[n].started) begin
+        check(plan[n].reported && aw_cycle.exists(k) && aw_cycle[k] > plan[n].done_cycle, $sformatf(
+              "descriptor %0d record written after its append_done", n));
+      end
+    end
+    // an older record that comes later is caught by its own check
+    if (!plan[n].read_error) begin
+      if (seq_last_record.exists(int'(plan[n].d.seq))) begin
+        check(seq_last_record[int'(plan[n].d.seq)] < n, $sformatf(
+              "descriptor %0d recorded after the later descriptor %0d of its sequence",
+              n,
+              seq_last_record[int'(plan[n].d.seq)]
+              ));
+      end
+      seq_last_record[int'(plan[n].d.seq)] = n;
     end
     if (st == ST_OK) count_ok++;
     else count_failed++;
@@ -1157,6 +1257,9 @@ module tb_front;
     test_seq_and_counters();
     test_index_wrap();
     test_mid_reset();
+    test_record_waits();
+    test_dependency_marks();
+    test_abort_commit_race();
 
     $display("tb_front: finished after %0d cycles", cycle);
     $display("tb_front: %0d passed, %0d failed", passed, failed);

@@ -86,6 +86,7 @@ task automatic restart_rings(input int unsigned desc_size, input int unsigned cp
   plan.delete();
   n_of_index.delete();
   end_order.delete();
+  seq_last_record.delete();
   sw_prod = 0;
   sw_cpl_cons = 0;
   announced = 0;
@@ -1162,4 +1163,165 @@ task automatic test_mid_reset();
   kv_on = 1'b0;
   wait_cycles(3);
   check_counters("traffic after reset");
+endtask
+
+// append jobs and record order
+function automatic submit_t seq_submit(input int seq, input bit append, input bit hold);
+  submit_t s;
+  s = plain(base_desc());
+  s.d.seq = 8'(seq);
+  s.d.append = {7'h0, append};
+  s.d.source_ptr[5:0] = 6'h0;
+  s.hold = hold;
+  s.append_report = append;
+  s.committed = append;
+  s.saturations = append ? 32'(between(1, 9)) : 32'd0;
+  return s;
+endfunction
+
+task automatic wait_ended(input int n);
+  int guard;
+  guard = 0;
+  while (plan[n].end_cycle == 0 && guard < WAIT_LIMIT) begin
+    @(posedge clk);
+    guard++;
+  end
+  check(plan[n].end_cycle != 0, $sformatf("descriptor %0d ends", n));
+endtask
+
+task automatic test_record_waits();
+  int first_append;
+  int younger;
+  int other;
+  longint unsigned released;
+  $display("tb_front: records wait for append_done and for their sequence");
+  start(default_cfg());
+
+  // the append report comes long after the job end
+  first_append = post(seq_submit(20, 1'b1, 1'b0));
+  plan[first_append].done_late = 1'b1;
+  plan[first_append].done_hold = 1'b1;
+  younger = post(seq_submit(20, 1'b0, 1'b0));
+  other = post(seq_submit(21, 1'b0, 1'b0));
+  doorbell();
+  wait_ended(first_append);
+  wait_ended(younger);
+  wait_ended(other);
+  wait_acked(1);
+  wait_cycles(300);
+  check(records_aw == 1, $sformatf("only the other sequence's record is written (%0d)", records_aw
+        ));
+  consume();
+  check(plan[other].done && !plan[first_append].done && !plan[younger].done,
+        "the job of another sequence passes the waiting append");
+  released = cycle;
+  plan[first_append].done_hold = 1'b0;
+  pump();
+  check(plan[first_append].done_cycle >= released, "append_done sent after the release");
+
+  // random lengths of append reports over a few sequences
+  for (int i = 0; i < 120; i++) begin
+    submit_t s;
+    s = seq_submit(between(0, 3), chance(60), 1'b0);
+    s.done_late = chance(60);
+    s.committed = s.append_report && chance(80);
+    if (chance(5)) s.d.qtok[3:0] = 4'd0;
+    submit_q.push_back(s);
+  end
+  end_delay_max = 80;
+  pump();
+  check_counters("record order");
+endtask
+
+task automatic test_dependency_marks();
+  int older;
+  int failing;
+  int younger_append;
+  int younger_ended;
+  int other;
+  int n_list[5];
+  logic [NUM_JOBS-1:0] expect_dep;
+  int guard;
+  $display("tb_front: dependency marks after a failed append");
+  start(default_cfg());
+  older = post(seq_submit(7, 1'b0, 1'b1));
+  failing = post(seq_submit(7, 1'b1, 1'b1));
+  younger_append = post(seq_submit(7, 1'b1, 1'b1));
+  other = post(seq_submit(9, 1'b1, 1'b1));
+  younger_ended = post(seq_submit(7, 1'b0, 1'b0));
+  plan[failing].committed = 1'b0;
+  doorbell();
+  n_list = '{older, failing, younger_append, other, younger_ended};
+  foreach (n_list[i]) begin
+    int job;
+    wait_dispatched(n_list[i], job);
+  end
+  wait_ended(younger_ended);
+  wait_cycles(10);
+  check(job_dep == '0 && records_aw == 0, "no marks and no records before the failure");
+
+  fail_pulses.push_back(plan[failing].job);
+  guard = 0;
+  while (!append_failed_valid && guard < 100) begin
+    @(posedge clk);
+    guard++;
+  end
+  repeat (DEP_MARK_LATENCY) @(posedge clk);
+  expect_dep = (NUM_JOBS'(1) << plan[younger_append].job) | (NUM_JOBS'(1) << plan[younger_ended].job);
+  check(job_dep == expect_dep, $sformatf(
+        "job_dep marks exactly the younger jobs of the sequence (0x%016h, expected 0x%016h)",
+        job_dep,
+        expect_dep
+        ));
+  check((job_kill & expect_dep) == expect_dep, "marked jobs are killed");
+  check(!job_kill[plan[older].job] && !job_kill[plan[failing].job] && !job_kill[plan[other].job],
+        "older jobs and other sequences are not killed");
+  plan[younger_append].status = ST_DEPENDENCY;
+  plan[younger_append].dep_expected = 1'b1;
+  plan[younger_ended].status = ST_DEPENDENCY;
+  plan[younger_ended].dep_expected = 1'b1;
+
+  // the marked append still reports committed, and the record must not show it
+  foreach (n_list[i]) release_job(n_list[i]);
+  pump();
+  check(job_dep == '0, "job_dep clears with the table entries");
+  check_counters("dependency marks");
+endtask
+
+task automatic test_abort_commit_race();
+  int n;
+  int aborted;
+  int kept;
+  logic [31:0] data;
+  $display("tb_front: abort racing the commit of a waiting record");
+  start(default_cfg());
+  aborted = 0;
+  kept = 0;
+  for (int offset = 0; offset < 14; offset++) begin
+    n = post(seq_submit(30, 1'b1, 1'b0));
+    plan[n].done_late = 1'b1;
+    plan[n].done_hold = 1'b1;
+    plan[n].either = 1'b1;
+    plan[n].other_status = ST_ABORTED;
+    doorbell();
+    wait_ended(n);
+    wait_cycles(5);
+    plan[n].done_hold = 1'b0;
+    wait_cycles(offset);
+    reg_write(A_ABORT, 32'(n));
+    wait_acked(records_acked + 1);
+    consume();
+    reg_read(counter_addr(C_ABORTS), data);
+    check((int'(data) > int'(count_aborts)) == (last_status == ST_ABORTED), $sformatf(
+          "abort at offset %0d counted exactly when the record shows ABORTED", offset));
+    if (int'(data) > int'(count_aborts)) begin
+      aborted++;
+      count_aborts++;
+    end else begin
+      kept++;
+    end
+  end
+  check(aborted != 0 && kept != 0, $sformatf(
+        "the sweep lands on both sides of the commit (%0d aborted, %0d kept)", aborted, kept));
+  check_counters("abort and commit");
 endtask
