@@ -71,6 +71,14 @@ kill seen). A partition leaves the fetch path with its KV fetch retirement. The
 scheduler ends a job on ``bza_jobend_if`` when every issued partition has all four
 retirements and the job has no partition left to issue.
 
+The job queue writes completion records in the order in which jobs become ready
+for them. A job is ready when it has ended, when its ``append_done`` has arrived
+if it had ``append_start``, and when the record of the previous job of its sequence
+has been selected. That previous job is found when the descriptor is validated or
+finished, which happens in descriptor order, and is kept as a link in the job's
+table entry, so no search of the table is needed later. A descriptor whose read
+returned an error has no sequence and waits for no other record.
+
 Errors and abort
 ----------------
 

@@ -42,14 +42,17 @@ Issue stage
 The issue stage holds one started job and issues its partitions in consecutive
 cycles. Partition k covers positions kP to min((k + 1)P, L) - 1. A partition is
 issued when all three sinks are ready and fewer than four partitions are in the
-fetch path. The fetch path count rises with each issue and falls one cycle after
+fetch path. The first partition of a job with ``append`` set goes to the append
+path on ``part_append`` as well, in the same cycle, and also waits for
+``part_append.ready``. For every other partition ``part_append.valid`` stays low
+and ``part_append.ready`` is ignored. The fetch path count rises with each issue and falls one cycle after
 each ``retire_fetch`` pulse. The fetch slot is the number of partitions issued
 since reset, modulo four. After the job's last partition the stage is empty for one
 cycle before the next job is loaded.
 
-``valid`` on the three partition channels is asserted only in a cycle in which all
-three ``ready`` inputs are high, so the sinks must not make ``ready`` depend on
-``valid``.
+``valid`` on the partition channels is asserted only in a cycle in which every
+``ready`` that the partition needs is high, so the sinks must not make ``ready``
+depend on ``valid``.
 
 Job end
 ~~~~~~~
@@ -118,6 +121,9 @@ Ports
    * - ``part_walk``, ``part_query``, ``part_wb``
      - source
      - the same partition on all three, in one cycle
+   * - ``part_append``
+     - source
+     - the first partition of each append job, with the other three
    * - ``retire_walk``, ``retire_query``, ``retire_fetch``, ``retire_wb``
      - sink
      - one pulse per issued partition from each unit
@@ -191,6 +197,10 @@ report ``append_failed`` after ``append_reserved``. Both must arrive before the
 job number is reused. A job number must not be presented on ``job_in`` again before
 its ``job_end``.
 
+The top level sets ``RESERVE_AT_ISSUE`` clear. The append path then receives the
+job on ``part_append`` before it can report the job on ``append_reserved`` or
+``append_failed``.
+
 While ``rst_n`` is low, ``job_in.ready``, the partition ``valid`` outputs and
 ``job_end.valid`` are held low. Reset empties the start queue and the issue stage
 and clears the retirement counts and every sequence flag.
@@ -223,7 +233,11 @@ Verification
 seeds, one with ``RESERVE_AT_ISSUE`` set and one with it clear. Each has a
 reference model written from the rules above and runs the tests below. The bound
 checker ``bza_sched_chk`` asserts one end per job, at most four partitions in the
-fetch path, retirements never above issued partitions, and the partition fields.
+fetch path, retirements never above issued partitions, the partition fields, and
+``part_append`` valid exactly with the first partition of an append job. The
+append path model takes a job on ``part_append``, whose ``ready`` is withheld at
+random. A run stops with an error when no job is accepted, issued or ended for
+5,000 cycles while work is outstanding.
 
 .. list-table::
    :header-rows: 1
@@ -242,6 +256,10 @@ fetch path, retirements never above issued partitions, and the partition fields.
    * - hold and pass
      - a job held behind an unreserved append while a job of another sequence
        passes it
+   * - append channel
+     - ``part_append.ready`` held low stalls the first partition of an append job
+       and the jobs behind it, and the job of its sequence waits for the
+       reservation
    * - append failure
      - waiting and newly arriving jobs end with ``ST_DEPENDENCY``, ``seq_clear``
    * - kill
