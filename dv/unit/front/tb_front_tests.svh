@@ -1166,10 +1166,10 @@ task automatic test_mid_reset();
 endtask
 
 // append jobs and record order
-function automatic submit_t seq_submit(input int seq, input bit append, input bit hold);
+function automatic submit_t seq_submit(input logic [7:0] seq, input bit append, input bit hold);
   submit_t s;
   s = plain(base_desc());
-  s.d.seq = 8'(seq);
+  s.d.seq = seq;
   s.d.append = {7'h0, append};
   s.d.source_ptr[5:0] = 6'h0;
   s.hold = hold;
@@ -1222,7 +1222,7 @@ task automatic test_record_waits();
   // random lengths of append reports over a few sequences
   for (int i = 0; i < 120; i++) begin
     submit_t s;
-    s = seq_submit(between(0, 3), chance(60), 1'b0);
+    s = seq_submit(8'(between(0, 3)), chance(60), 1'b0);
     s.done_late = chance(60);
     s.committed = s.append_report && chance(80);
     if (chance(5)) s.d.qtok[3:0] = 4'd0;
@@ -1255,6 +1255,7 @@ task automatic test_dependency_marks();
   foreach (n_list[i]) begin
     int job;
     wait_dispatched(n_list[i], job);
+    check(job >= 0, "marked-test job dispatched");
   end
   wait_ended(younger_ended);
   wait_cycles(10);
