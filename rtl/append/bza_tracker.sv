@@ -34,7 +34,7 @@ module bza_tracker
     end
   end
 
-  assign rsv.ready = |vacant;
+  assign rsv.ready = rst_n && |vacant;
   assign rsv.entry = pick_index;
   assign reserve   = rsv.valid && rsv.ready;
 
@@ -85,17 +85,29 @@ module bza_tracker
   end
 
   // read checks
+  logic [READ_CHECKS-1:0] read_valid;
+  logic [JOB_W-1:0] read_job[READ_CHECKS];
+  logic [ADDR_W-1:0] read_first[READ_CHECKS];
+  logic [ADDR_W-1:0] read_last[READ_CHECKS];
+  logic [READ_CHECKS-1:0] read_hold;
+
   for (genvar port = 0; port < READ_CHECKS; port++) begin : g_read
     logic [ENTRIES-1:0] conflict;
 
+    assign read_valid[port] = read_check[port].valid;
+    assign read_job[port]   = read_check[port].job;
+    assign read_first[port] = read_check[port].first;
+    assign read_last[port]  = read_check[port].last;
+
     always_comb begin
       for (int i = 0; i < ENTRIES; i++) begin
-        conflict[i] = occupied_q[i] && job_q[i] != read_check[port].job
-            && read_check[port].first <= last_q[i] && first_q[i] <= read_check[port].last;
+        conflict[i] = occupied_q[i] && job_q[i] != read_job[port]
+            && read_first[port] <= last_q[i] && first_q[i] <= read_last[port];
       end
     end
 
-    assign read_check[port].hold = read_check[port].valid && |conflict;
+    assign read_hold[port] = read_valid[port] && |conflict;
+    assign read_check[port].hold = read_hold[port];
   end
 
   // write check
