@@ -74,6 +74,24 @@ model:
 	  $(BUILD)/model/$$name; \
 	done
 
+# formal: SymbiYosys proofs at small sizes, each passed only on a full proof
+FORMAL_PROOFS := tracker reorder
+
+.PHONY: formal
+
+formal:
+	@command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@set -e; for proof in $(FORMAL_PROOFS); do \
+	  echo "formal: $$proof"; \
+	  log=$(abspath $(BUILD))/formal/$$proof.log; \
+	  if ! (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$proof $$proof.sby) > $$log 2>&1 \
+	    || ! grep -q "DONE (PASS" $$log; then \
+	    tail -20 $$log; echo "formal: $$proof not proved"; exit 1; \
+	  fi; \
+	  grep -E "successful proof|Elapsed clock" $$log | sed 's/^.*summary: /  /'; \
+	done
+
 clean:
 	rm -rf $(BUILD)
 

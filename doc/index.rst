@@ -9,4 +9,5 @@ Berezina-ATTN
    scheduler
    compute
    ordering_model
+   formal
    design_review

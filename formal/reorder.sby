@@ -1,0 +1,19 @@
+[options]
+mode prove
+timeout 300
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --blackboxed-module bza_ram_1r1w bza_pkg.sv bza_fetch_pkg.sv bza_ram_1r1w.sv bza_reorder.sv bza_reorder_fv.sv --top bza_reorder
+prep -top bza_reorder
+cutpoint -blackbox
+
+[files]
+../rtl/bza_pkg.sv
+../rtl/fetch/bza_fetch_pkg.sv
+../rtl/common/bza_ram_1r1w.sv
+../rtl/fetch/bza_reorder.sv
+bza_reorder_fv.sv
