@@ -47,6 +47,26 @@ module bza_reorder_chk
       drop_valid |-> valid_q[drop_slot] && !done_q[drop_slot] && beats_q[drop_slot] == '0)
   else $error("dropped burst already has data");
 
+  // allocated slots are exactly the ring behind the head
+  logic [KV_SLOT_W-1:0] ring_tail;
+  logic [REORDER_SLOTS-1:0] in_ring;
+
+  assign ring_tail = alloc_slot - used[KV_SLOT_W-1:0];
+
+  always_comb begin
+    for (int s = 0; s < REORDER_SLOTS; s++) begin
+      in_ring[s] = {1'b0, KV_SLOT_W'(s) - ring_tail} < used;
+    end
+  end
+
+  a_ring :
+  assert property (@(posedge clk) !rst_n || used <= SLOT_COUNT_W'(REORDER_SLOTS) && valid_q == in_ring)
+  else $error("allocated slots differ from the slot ring");
+
+  a_alloc_vacant :
+  assert property (@(posedge clk) !rst_n || !can_alloc || !valid_q[alloc_slot])
+  else $error("next slot to allocate is in use");
+
   a_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> valid_q[rd_slot])
   else $error("read of a free slot");
