@@ -122,14 +122,14 @@ Results
      - 4 entries, 2 read checks
      - smtbmc yices
      - 8
-     - proved, 15 s
+     - proved, 23 s
    * - ``reorder``
      - 8 slots
      - smtbmc yices
      - 12
      - proved, 1 s
 
-The times are wall-clock times of one run on one core. An attempt to prove the
+The times are wall-clock times of one run on a shared machine. An attempt to prove the
 tracker at its shipped size (16 entries, eight read checks) did not close its
 induction step within 10 minutes and is not part of the target. Progress (that an
 allocated slot or entry is eventually freed) is not proved.

@@ -38,7 +38,8 @@ module bza_tracker
   assign rsv.entry = pick_index;
   assign reserve   = rsv.valid && rsv.ready;
 
-  // free and release
+  // Free and release act on the registered entries only, so a reservation made
+  // in the cycle of a release of its own job is kept.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       freed[i] = (rsv.free_valid && rsv.free_entry == TRACK_W'(i))
