@@ -10,4 +10,5 @@ Berezina-ATTN
    compute
    append
    ordering_model
+   formal
    design_review

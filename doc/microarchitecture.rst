@@ -71,6 +71,14 @@ kill seen). A partition leaves the fetch path with its KV fetch retirement. The
 scheduler ends a job on ``bza_jobend_if`` when every issued partition has all four
 retirements and the job has no partition left to issue.
 
+The job queue writes completion records in the order in which jobs become ready
+for them. A job is ready when it has ended, when its ``append_done`` has arrived
+if it had ``append_start``, and when the record of the previous job of its sequence
+has been selected. That previous job is found when the descriptor is validated or
+finished, which happens in descriptor order, and is kept as a link in the job's
+table entry, so no search of the table is needed later. A descriptor whose read
+returned an error has no sequence and waits for no other record.
+
 Errors and abort
 ----------------
 
@@ -222,7 +230,9 @@ job that reserved it and its reservation order. Every check port
   reserved before an entry of the checking job.
 
 A read enters a port queue only in a cycle in which its check is valid and not
-held. A free or release in cycle t is seen by checks from cycle t + 1. Read check
+held. A free or release in cycle t is seen by checks from cycle t + 1. A release
+acts only on entries reserved before its cycle, so a reservation made in the cycle
+of a release of its own job is kept. Read check
 ports 0 to ``NUM_META_REQ`` - 1 belong to the metadata requesters' holding slots
 in the hub (valid only when ``req_check`` is set), and port ``TRACK_CHECK_KV`` to
 the KV burst issue. A read by a job of a line that another job reserved is either
