@@ -49,6 +49,19 @@ module bza_append
   logic [BYPASS_JOBS-1:0] writes_idle;
   logic [BYPASS_JOBS-1:0] reserved_any;
 
+  // kills: before the reservation, or with a dependency at any time
+  logic [BYPASS_JOBS-1:0] kill_hit;
+
+  for (genvar slot = 0; slot < BYPASS_JOBS; slot++) begin : g_kill
+    assign kill_hit[slot] = slot_valid[slot] && !done_sent[slot] && job_kill[info[slot].job] &&
+        (!reserved[slot] || job_dep[info[slot].job]);
+  end
+
+  // a slot being killed stops its requests in the same cycle
+  logic [BYPASS_JOBS-1:0] stopped;
+
+  assign stopped = failed | kill_hit;
+
   // take a job into a free slot
   logic take_valid;
   logic [SLOT_W-1:0] take_slot;
@@ -197,7 +210,7 @@ module bza_append
       .clk(clk),
       .rst_n(rst_n),
       .info(info),
-      .failed(failed),
+      .failed(stopped),
       .take_valid(take_valid),
       .take_slot(take_slot),
       .tail_pair_addr(tail_pair_addr),
@@ -248,7 +261,7 @@ module bza_append
       .clk(clk),
       .rst_n(rst_n),
       .info(info),
-      .failed(failed),
+      .failed(stopped),
       .job_kill(job_kill),
       .take_valid(take_valid),
       .take_slot(take_slot),
@@ -294,7 +307,7 @@ module bza_append
       .head_slot(queue_head[Q_QUANT]),
       .head_pop(queue_pop[Q_QUANT]),
       .info(info),
-      .failed(failed),
+      .failed(stopped),
       .source_done(source_done),
       .scale_done(scale_done),
       .tail_k_scale(tail_k_scale),
@@ -356,7 +369,7 @@ module bza_append
       .clk(clk),
       .rst_n(rst_n),
       .info(info),
-      .failed(failed),
+      .failed(stopped),
       .range_present(range_present),
       .range_first(range_first),
       .range_last(range_last),
@@ -384,14 +397,6 @@ module bza_append
       .fail_slot(fail_event_slot[4]),
       .fail(fail_event_info[4])
   );
-
-  // kills: before the reservation, or with a dependency at any time
-  logic [BYPASS_JOBS-1:0] kill_hit;
-
-  for (genvar slot = 0; slot < BYPASS_JOBS; slot++) begin : g_kill
-    assign kill_hit[slot] = slot_valid[slot] && !done_sent[slot] && job_kill[info[slot].job] &&
-        (!reserved[slot] || job_dep[info[slot].job]);
-  end
 
   // first failure of each slot
   logic [BYPASS_JOBS-1:0] fail_now;
