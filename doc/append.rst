@@ -4,7 +4,7 @@ Append path
 The append path (``bza_append``, ``rtl/append/``) writes the source tokens of an
 append job into the job's tail pages and hands the quantized tokens to the token
 merge. It takes the first partition of each append job from the scheduler, holds
-the job in one of ``BYPASS_JOBS`` slots, and moves it through six stages, each of
+the job in one of ``BYPASS_JOBS`` slots, and moves it through seven stages, each of
 which serves the slots in the order in which they were taken. A job that waits in
 one stage does not stop older jobs in later stages, so the reads, the
 quantization and the writes of up to four jobs overlap with each other and with
@@ -32,10 +32,13 @@ Job flow
        per handshake, in this order: the scale pair of the page that the job
        opens, K and V of the first page, K and V of the second page. The last
        handshake pulses ``append_reserved``.
-   * - fetch
-     - The source read (8n beats) through requester 4, and for a first page that
-       the job did not open, the scale-pair read (narrow, ``req_check`` set)
-       through requester 6. Both are sent only after the reservation.
+   * - source
+     - The source read (8n beats) through requester 4, sent only after the
+       reservation.
+   * - tail scale
+     - For a first page that the job did not open, the scale-pair read (narrow,
+       ``req_check`` set) through requester 6, also after the reservation. This
+       stage has its own queue, so a read that waits delays no source read.
    * - quantize
      - Page scales and reciprocals, then the 8n source beats through 32 E4M3
        lanes into the bypass buffer.
@@ -43,6 +46,14 @@ Job flow
      - Each range is checked on ``write_check``, then sent as one burst with AWID
        ``WID_APPEND``: a K or V burst of two beats per token, or the scale pair as
        one beat with 8 strobed bytes.
+
+A tail scale read is not sent while another slot holds the same pair reserved
+(the page was opened by an older append that has not had its write response).
+The tracker would park the read in the hub anyway, but a parked read leaves as
+soon as the pair is released, and a failed append releases its pair only after the
+younger jobs of its sequence are marked. Waiting in the append path instead means
+that a marked job never reads the pair. Every tracker entry belongs to a slot of
+the append path, so this check sees every reservation that could hold the read.
 
 Source beats are written into a 128 x 512-bit source buffer (``bza_ram_1r1w``)
 at slot x 32 + beat as they arrive. Two pipeline stages behind the buffer write,

@@ -131,13 +131,13 @@ module bza_append
   end
 
   // stage queues, each in take order
-  logic [SLOT_W-1:0] queue_push_slot[5];
-  logic [4:0] queue_pop;
-  logic [SLOT_W-1:0] queue_head[5];
-  logic [4:0] queue_empty;
+  logic [SLOT_W-1:0] queue_push_slot[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] queue_pop;
+  logic [SLOT_W-1:0] queue_head[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] queue_empty;
   // the queues hold at most one entry per slot, which the checker confirms
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [4:0] queue_full;
+  logic [NUM_QUEUES-1:0] queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned Q_TABLE = 0;
@@ -145,17 +145,22 @@ module bza_append
   localparam int unsigned Q_FETCH = 2;
   localparam int unsigned Q_QUANT = 3;
   localparam int unsigned Q_WRITE = 4;
+  localparam int unsigned Q_SCALE = 5;
 
-  logic [4:0] queue_in;
+  logic [NUM_QUEUES-1:0] queue_in;
 
   assign queue_in[Q_TABLE] = take_valid;
   assign queue_push_slot[Q_TABLE] = take_slot;
-  for (genvar stage = 1; stage < 5; stage++) begin : g_next
+  for (genvar stage = 1; stage <= Q_WRITE; stage++) begin : g_next
     assign queue_in[stage] = queue_pop[stage-1];
     assign queue_push_slot[stage] = queue_head[stage-1];
   end
 
-  for (genvar stage = 0; stage < 5; stage++) begin : g_queue
+  // the tail scale read has its own queue, so a read that waits stops no source read
+  assign queue_in[Q_SCALE] = queue_pop[Q_RSV];
+  assign queue_push_slot[Q_SCALE] = queue_head[Q_RSV];
+
+  for (genvar stage = 0; stage < NUM_QUEUES; stage++) begin : g_queue
     bza_fetch_fifo #(
         .WIDTH(SLOT_W),
         .DEPTH(BYPASS_JOBS)
@@ -192,6 +197,16 @@ module bza_append
       .rd_data(src_rd_data)
   );
 
+  // The tracker would park a tail scale read behind an older append that opened the page.
+  // The read is held back here instead, so that a read of a job marked by a failed append
+  // never leaves once the failed append releases the pair.
+  logic [BYPASS_JOBS-1:0] pair_held;
+  logic [BYPASS_JOBS-1:0] scale_blocked;
+  logic range_event;
+  logic [RANGE_W-1:0] range_event_index;
+  logic [SLOT_W-1:0] free_slot;
+  logic [RANGE_W-1:0] free_range;
+
   // reads
   logic [31:0] entry[BYPASS_JOBS][2];
   logic [BYPASS_JOBS-1:0] entries_done;
@@ -220,6 +235,10 @@ module bza_append
       .fetch_valid(!queue_empty[Q_FETCH]),
       .fetch_slot(queue_head[Q_FETCH]),
       .fetch_pop(queue_pop[Q_FETCH]),
+      .scale_valid(!queue_empty[Q_SCALE]),
+      .scale_slot(queue_head[Q_SCALE]),
+      .scale_pop(queue_pop[Q_SCALE]),
+      .scale_blocked(scale_blocked),
       .source_rd(source_rd),
       .scale_rd(scale_rd),
       .src_wr_en(src_wr_en),
@@ -281,6 +300,8 @@ module bza_append
       .range_entry(range_entry),
       .tail_pair_addr(tail_pair_addr),
       .reserved_any(reserved_any),
+      .range_valid(range_event),
+      .range_index(range_event_index),
       .reserved_valid(reserved_event),
       .reserved_slot(reserved_slot),
       .fail_valid(fail_event[3]),
@@ -393,10 +414,41 @@ module bza_append
       .writes_idle(writes_idle),
       .free_valid(free_valid),
       .free_entry(free_entry),
+      .free_slot(free_slot),
+      .free_range(free_range),
       .fail_valid(fail_event[4]),
       .fail_slot(fail_event_slot[4]),
       .fail(fail_event_info[4])
   );
+
+  // opened pairs still reserved, against the tail pairs of the other slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_held <= '0;
+    end else begin
+      for (int slot = 0; slot < BYPASS_JOBS; slot++) begin
+        if (range_event && reserved_slot == SLOT_W'(slot) && range_event_index == RANGE_PAIR) begin
+          pair_held[slot] <= 1'b1;
+        end else if ((free_valid && free_slot == SLOT_W'(slot) && free_range == RANGE_PAIR) ||
+                     (release_valid && release_slot == SLOT_W'(slot)) ||
+                     (take_valid && take_slot == SLOT_W'(slot))) begin
+          pair_held[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < BYPASS_JOBS; slot++) begin
+      scale_blocked[slot] = 1'b0;
+      for (int other = 0; other < BYPASS_JOBS; other++) begin
+        if (other != slot && slot_valid[other] && pair_held[other] &&
+            range_first[other][RANGE_PAIR][ADDR_W-1:3] == tail_pair_addr[slot][ADDR_W-1:3]) begin
+          scale_blocked[slot] = 1'b1;
+        end
+      end
+    end
+  end
 
   // first failure of each slot
   logic [BYPASS_JOBS-1:0] fail_now;

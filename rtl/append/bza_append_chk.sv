@@ -18,8 +18,8 @@ module bza_append_chk
     input logic [BYPASS_JOBS-1:0] writes_idle,
     input logic [BYPASS_JOBS-1:0] reads_idle,
     input logic [BYPASS_JOBS-1:0] free_now,
-    input logic [4:0] queue_in,
-    input logic [4:0] queue_full,
+    input logic [NUM_QUEUES-1:0] queue_in,
+    input logic [NUM_QUEUES-1:0] queue_full,
     input logic rsv_valid,
     input logic [JOB_W-1:0] rsv_job,
     input logic release_valid,
@@ -67,7 +67,7 @@ module bza_append_chk
   end
 
   // stage queues never overflow
-  for (genvar stage = 0; stage < 5; stage++) begin : g_queue
+  for (genvar stage = 0; stage < NUM_QUEUES; stage++) begin : g_queue
     a_queue :
     assert property (@(posedge clk) disable iff (!rst_n) queue_in[stage] |-> !queue_full[stage])
     else $error("append stage queue %0d overflow", stage);

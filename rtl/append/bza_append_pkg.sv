@@ -10,6 +10,7 @@ package bza_append_pkg;
   localparam int unsigned QUARTER_BITS = SRC_LANES * FP8_W;
   localparam int unsigned BF16_MAG_W = BF16_W - 1;
   localparam int unsigned SAT_W = 10;
+  localparam int unsigned NUM_QUEUES = 6;
 
   // tracker ranges of one append, in reservation and write order
   localparam int unsigned NUM_RANGES = 5;

@@ -19,6 +19,10 @@ module bza_append_read
     input logic fetch_valid,
     input logic [SLOT_W-1:0] fetch_slot,
     output logic fetch_pop,
+    input logic scale_valid,
+    input logic [SLOT_W-1:0] scale_slot,
+    output logic scale_pop,
+    input logic [BYPASS_JOBS-1:0] scale_blocked,
 
     bza_rd_if.requester source_rd,
     bza_rd_if.requester scale_rd,
@@ -87,15 +91,16 @@ module bza_append_read
   // a few fields of the job are used here
   /* verilator lint_off UNUSEDSIGNAL */
   append_job_t fetch_job;
+  append_job_t scale_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic source_sent;
-  logic scale_sent;
   logic source_req;
   logic scale_req;
 
-  assign fetch_job  = info[fetch_slot];
-  assign source_req = fetch_valid && !failed[fetch_slot] && !source_sent;
-  assign scale_req  = fetch_valid && !failed[fetch_slot] && !fetch_job.opened0 && !scale_sent;
+  assign fetch_job = info[fetch_slot];
+  assign scale_job = info[scale_slot];
+  assign source_req = fetch_valid && !failed[fetch_slot];
+  assign scale_req = scale_valid && !failed[scale_slot] && !scale_job.opened0 &&
+      !scale_blocked[scale_slot];
 
   logic expect_full;
   logic scale_expect_full;
@@ -123,10 +128,10 @@ module bza_append_read
   assign table_issue = !source_req && table_req && source_rd.req_valid && source_rd.req_ready;
 
   assign scale_rd.req_valid = scale_req && !scale_expect_full;
-  assign scale_rd.req_addr = tail_pair_addr[fetch_slot];
+  assign scale_rd.req_addr = tail_pair_addr[scale_slot];
   assign scale_rd.req_beats_m1 = '0;
   assign scale_rd.req_narrow = 1'b1;
-  assign scale_rd.req_job = fetch_job.job;
+  assign scale_rd.req_job = scale_job.job;
   assign scale_rd.req_check = 1'b1;
 
   logic scale_issue;
@@ -135,27 +140,16 @@ module bza_append_read
 
   assign table_pop = table_valid && (failed[table_slot] ||
       (table_issue && (table_sent || !table_job.two_pages)));
-  assign fetch_pop = fetch_valid && (failed[fetch_slot] ||
-      ((source_sent || source_issue) && (fetch_job.opened0 || scale_sent || scale_issue)));
+  assign fetch_pop = fetch_valid && (failed[fetch_slot] || source_issue);
+  assign scale_pop = scale_valid && (failed[scale_slot] || scale_job.opened0 || scale_issue);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      table_sent  <= 1'b0;
-      source_sent <= 1'b0;
-      scale_sent  <= 1'b0;
-    end else begin
-      if (table_pop) begin
-        table_sent <= 1'b0;
-      end else if (table_issue) begin
-        table_sent <= 1'b1;
-      end
-      if (fetch_pop) begin
-        source_sent <= 1'b0;
-        scale_sent  <= 1'b0;
-      end else begin
-        source_sent <= source_sent || source_issue;
-        scale_sent  <= scale_sent || scale_issue;
-      end
+      table_sent <= 1'b0;
+    end else if (table_pop) begin
+      table_sent <= 1'b0;
+    end else if (table_issue) begin
+      table_sent <= 1'b1;
     end
   end
 
@@ -193,7 +187,7 @@ module bza_append_read
       .clk(clk),
       .rst_n(rst_n),
       .push(scale_issue),
-      .push_data(fetch_slot),
+      .push_data(scale_slot),
       .pop(scale_expect_pop),
       .head(scale_head),
       .empty(scale_expect_empty),
@@ -377,7 +371,7 @@ module bza_append_read
         pending[slot] <= pending[slot]
             + PENDING_W'((source_issue && fetch_slot == SLOT_W'(slot))
                          || (table_issue && table_slot == SLOT_W'(slot)))
-            + PENDING_W'(scale_issue && fetch_slot == SLOT_W'(slot))
+            + PENDING_W'(scale_issue && scale_slot == SLOT_W'(slot))
             - PENDING_W'(expect_pop && expect_head.slot == SLOT_W'(slot))
             - PENDING_W'(scale_take && scale_head == SLOT_W'(slot));
       end
@@ -445,18 +439,18 @@ module bza_append_read
   assign value_fail.addr = '0;
 
   // tail scale checks
-  function automatic logic scale_valid(input logic [8:0] sign_exp);
+  function automatic logic scale_usable(input logic [8:0] sign_exp);
     return !sign_exp[8] && sign_exp[7:0] != '0 && sign_exp[7:0] != '1;
   endfunction
 
   always_comb begin
     scale_fail_valid = scale_take &&
-        (scale_rd.rsp_err || !scale_valid(scale_k[31:23]) || !scale_valid(scale_v[31:23]));
+        (scale_rd.rsp_err || !scale_usable(scale_k[31:23]) || !scale_usable(scale_v[31:23]));
     scale_fail_slot = scale_head;
     scale_fail.report = 1'b1;
     scale_fail.status = scale_rd.rsp_err ? ST_READ_ERROR : ST_SCALE_FAULT;
     scale_fail.addr = tail_pair_addr[scale_head];
-    if (!scale_rd.rsp_err && scale_valid(scale_k[31:23])) begin
+    if (!scale_rd.rsp_err && scale_usable(scale_k[31:23])) begin
       scale_fail.addr = tail_pair_addr[scale_head] + ADDR_W'(4);
     end
   end

@@ -30,6 +30,8 @@ module bza_append_rsv
     output logic [TRACK_W-1:0] range_entry[BYPASS_JOBS][NUM_RANGES],
     output logic [ADDR_W-1:0] tail_pair_addr[BYPASS_JOBS],
     output logic [BYPASS_JOBS-1:0] reserved_any,
+    output logic range_valid,
+    output logic [RANGE_W-1:0] range_index,
     output logic reserved_valid,
     output logic [SLOT_W-1:0] reserved_slot,
 
@@ -185,6 +187,8 @@ module bza_append_rsv
     end
   end
 
+  assign range_valid = rsv.valid && rsv.ready;
+  assign range_index = range;
   assign reserved_valid = rsv.valid && rsv.ready && last_range;
   assign reserved_slot = head_slot;
   assign head_pop = head_valid && (reserved_valid || (failed[head_slot] &&

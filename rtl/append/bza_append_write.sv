@@ -36,6 +36,8 @@ module bza_append_write
     output logic [BYPASS_JOBS-1:0] writes_idle,
     output logic free_valid,
     output logic [TRACK_W-1:0] free_entry,
+    output logic [SLOT_W-1:0] free_slot,
+    output logic [RANGE_W-1:0] free_range,
     output logic fail_valid,
     output logic [SLOT_W-1:0] fail_slot,
     output append_fail_t fail
@@ -231,6 +233,8 @@ module bza_append_write
   assign response_error = wr.bresp[1];
   assign free_valid = response_pop && !response_error && !failed[response_head.slot];
   assign free_entry = range_entry[response_head.slot][response_head.range];
+  assign free_slot = response_head.slot;
+  assign free_range = response_head.range;
 
   assign fail_valid = response_pop && response_error;
   assign fail_slot = response_head.slot;
