@@ -50,6 +50,26 @@ module bza_reorder_chk
   else $error("dropped burst already has data");
 
   // the reads of a block may follow the release of its slots
+  // allocated slots are exactly the ring behind the head
+  logic [KV_SLOT_W-1:0] ring_tail;
+  logic [REORDER_SLOTS-1:0] in_ring;
+
+  assign ring_tail = alloc_slot - used[KV_SLOT_W-1:0];
+
+  always_comb begin
+    for (int s = 0; s < REORDER_SLOTS; s++) begin
+      in_ring[s] = {1'b0, KV_SLOT_W'(s) - ring_tail} < used;
+    end
+  end
+
+  a_ring :
+  assert property (@(posedge clk) !rst_n || used <= SLOT_COUNT_W'(REORDER_SLOTS) && valid_q == in_ring)
+  else $error("allocated slots differ from the slot ring");
+
+  a_alloc_vacant :
+  assert property (@(posedge clk) !rst_n || !can_alloc || !valid_q[alloc_slot])
+  else $error("next slot to allocate is in use");
+
   a_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> valid_q[rd_slot] || busy[rd_slot])
   else $error("read of a free slot");
