@@ -77,7 +77,10 @@ the job is accepted.
 
 Every waiting entry and the issue stage follow the flag of their job's sequence
 through the same set and clear events, so no lookup of the flag table is needed
-after acceptance.
+after acceptance. The set caused by a job that is dropped from the start queue is
+ignored by the entries in its age row and by the issue stage. A job of the same
+sequence in either place is older than the dropped job, and a failed append must
+not stop the jobs ahead of it.
 
 Killed and failed jobs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -197,6 +200,12 @@ report ``append_failed`` after ``append_reserved``. Both must arrive before the
 job number is reused. A job number must not be presented on ``job_in`` again before
 its ``job_end``.
 
+The job queue presents every validated append job on ``job_in``, even when its
+``job_kill`` bit is already set, because the scheduler sets the sequence flag when
+it drops the job, ahead of the later jobs of the sequence. A killed job without
+``append`` and an invalid descriptor end in the job queue, so an invalid descriptor
+never sets a flag.
+
 The top level sets ``RESERVE_AT_ISSUE`` clear. The append path then receives the
 job on ``part_append`` before it can report the job on ``append_reserved`` or
 ``append_failed``.
@@ -265,6 +274,10 @@ random. A run stops with an error when no job is accepted, issued or ended for
    * - kill
      - kills in the start queue, in the issue stage before the first partition,
        and after issue, with the flag set by a killed append
+   * - kill behind an older job
+     - an append killed in the start queue while an older job of its sequence
+       waits in the start queue or in the issue stage, which then runs to
+       ``ST_OK`` while the later job ends with ``ST_DEPENDENCY``
    * - random
      - 400 jobs over six sequences with kills, append failures, clears and random
        ready and retire delays

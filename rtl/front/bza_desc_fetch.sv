@@ -225,8 +225,9 @@ module bza_desc_fetch
       cfg.softmax_scale[30:23] == '1;
   assign invalid = qtok_bad || len_bad || head_bad || pointer_bad || scale_bad;
 
-  // a job aborted while its descriptor was in flight ends here too
-  assign finish_now = v_full && (v_err || invalid || job_kill[v_job]);
+  // a killed append job is still passed on, because its append fails with it and the
+  // scheduler must set the sequence flag ahead of the younger jobs behind it
+  assign finish_now = v_full && (v_err || invalid || (job_kill[v_job] && !v_append));
   assign out_free = !out_valid || job_out.ready;
   assign v_advance = v_full && (finish_now || out_free);
 

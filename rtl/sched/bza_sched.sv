@@ -54,6 +54,7 @@ module bza_sched
 
   logic [FLAG_SETS-1:0] flag_set_valid;
   logic [FLAG_SETS-1:0][SEQ_W-1:0] flag_set_seq;
+  logic [FLAG_SETS-1:0] issue_set_valid;
   logic [NUM_SEQ-1:0] flag_set;
   logic [NUM_SEQ-1:0] flag_clear;
 
@@ -130,9 +131,17 @@ module bza_sched
     else seq_failed <= (seq_failed & ~flag_clear) | flag_set;
   end
 
+  // a job of the same sequence in the issue stage is always older than a job dropped from
+  // the start queue, so the issue stage ignores that set
+  always_comb begin
+    issue_set_valid = flag_set_valid;
+    issue_set_valid[SET_QUEUE] = 1'b0;
+  end
+
   bza_sched_queue #(
       .DEPTH           (QUEUE_DEPTH),
       .FLAG_SETS       (FLAG_SETS),
+      .SET_DROP        (SET_QUEUE),
       .RESERVE_AT_ISSUE(RESERVE_AT_ISSUE)
   ) u_queue (
       .clk                (clk),
@@ -176,7 +185,7 @@ module bza_sched
       .start_failed    (start_failed),
       .busy            (issue_busy),
       .job_kill        (job_kill),
-      .flag_set_valid  (flag_set_valid),
+      .flag_set_valid  (issue_set_valid),
       .flag_set_seq    (flag_set_seq),
       .flag_clear_valid(seq_clear_valid),
       .flag_clear_seq  (seq_clear_seq),

@@ -3,6 +3,7 @@ module bza_sched_queue
 #(
     parameter int unsigned DEPTH = 8,
     parameter int unsigned FLAG_SETS = 3,
+    parameter int unsigned SET_DROP = 1,
     parameter bit RESERVE_AT_ISSUE = 1'b1,
     localparam int unsigned ENTRY_W = $clog2(DEPTH)
 ) (
@@ -72,6 +73,8 @@ module bza_sched_queue
   logic [DEPTH-1:0] leaving;
   logic [DEPTH-1:0] staying;
   logic [DEPTH-1:0] same_seq;
+  logic [DEPTH-1:0] drop_older;
+  logic [FLAG_SETS-1:0] entry_set_valid[DEPTH];
   logic in_failed_next;
 
   // allocation, lowest free entry
@@ -128,6 +131,19 @@ module bza_sched_queue
     end
   end
 
+  // a dropped append fails only the jobs behind it, so entries older than the dropped one
+  // ignore its flag set
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      drop_older[i] = 1'b0;
+      for (int k = 0; k < DEPTH; k++) begin
+        if (drop_pick[k] && entry_older[k][i]) drop_older[i] = 1'b1;
+      end
+      entry_set_valid[i] = flag_set_valid;
+      if (drop_older[i]) entry_set_valid[i][SET_DROP] = 1'b0;
+    end
+  end
+
   // sequence flags
   for (genvar i = 0; i < DEPTH; i++) begin : g_flag
     bza_sched_flag_next #(
@@ -135,7 +151,7 @@ module bza_sched_queue
     ) u_flag (
         .current    (entry_failed[i]),
         .seq        (entry_job[i].seq),
-        .set_valid  (flag_set_valid),
+        .set_valid  (entry_set_valid[i]),
         .set_seq    (flag_set_seq),
         .clear_valid(flag_clear_valid),
         .clear_seq  (flag_clear_seq),

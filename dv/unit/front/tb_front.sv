@@ -1260,6 +1260,7 @@ module tb_front;
     test_record_waits();
     test_dependency_marks();
     test_abort_commit_race();
+    test_abort_held_append();
 
     $display("tb_front: finished after %0d cycles", cycle);
     $display("tb_front: %0d passed, %0d failed", passed, failed);

@@ -643,6 +643,7 @@ endtask
 
 task automatic test_aborts();
   sw_cfg_t c;
+  desc_t d;
   int first;
   int job;
   int entry;
@@ -710,7 +711,9 @@ task automatic test_aborts();
   // a job whose descriptor is still being read
   hub_latency_min = 3000;
   hub_latency_max = 3000;
-  n = post(plain(random_desc()));
+  d = random_desc();
+  d.append[0] = 1'b0;
+  n = post(plain(d));
   doorbell();
   guard = 0;
   while (fetch_next <= n && guard < 2000) begin
@@ -1325,4 +1328,43 @@ task automatic test_abort_commit_race();
   check(aborted != 0 && kept != 0, $sformatf(
         "the sweep lands on both sides of the commit (%0d aborted, %0d kept)", aborted, kept));
   check_counters("abort and commit");
+endtask
+
+task automatic test_abort_held_append();
+  int head;
+  int held_append;
+  int held_plain;
+  int entry;
+  int job;
+  logic [31:0] word;
+  $display("tb_front: aborts of jobs held in descriptor fetch");
+  start(default_cfg());
+  sched_ready_pct = 0;
+  head = post(seq_submit(40, 1'b0, 1'b0));
+  held_append = post(seq_submit(40, 1'b1, 1'b0));
+  held_plain = post(seq_submit(41, 1'b0, 1'b0));
+  doorbell();
+  wait_cycles(300);
+  check(!plan[head].dispatched, "no job dispatched while the scheduler is not ready");
+
+  // the append goes on to the scheduler, the plain job ends in the job queue
+  reg_write(A_ABORT, 32'(held_append));
+  reg_write(A_ABORT, 32'(held_plain));
+  count_aborts += 2;
+  plan[held_append].status = ST_ABORTED;
+  plan[held_append].append_report = 1'b0;
+  plan[held_append].committed = 1'b0;
+  plan[held_append].saturations = '0;
+  plan[held_plain].status = ST_ABORTED;
+  plan[held_plain].valid = 1'b0;
+  wait_cycles(20);
+  find_entry(held_append, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_ABORTED) && int'(word[26:24]) == STATE_ENDING, $sformatf(
+        "held append shows ending and ABORTED (0x%08h)", word));
+  sched_ready_pct = 80;
+  wait_dispatched(held_append, job);
+  check(job == entry, "the aborted append reaches the scheduler");
+  pump();
+  check(!plan[held_plain].dispatched, "the aborted plain job does not reach the scheduler");
+  check_counters("aborts in descriptor fetch");
 endtask

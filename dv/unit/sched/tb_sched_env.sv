@@ -93,6 +93,7 @@ module tb_sched_env
   status_e record_status[MAX_RECORDS];
   int record_resolve[MAX_RECORDS];
   bit record_abandoned[MAX_RECORDS];
+  int record_affected[MAX_RECORDS];
   int num_records;
   int open_records;
 
@@ -105,7 +106,6 @@ module tb_sched_env
   int id_release[NUM_JOBS];
   logic [NUM_JOBS-1:0] kill_vector;
   bit flag[NUM_SEQ];
-  int flag_set_cycle[NUM_SEQ];
   int flag_settle[NUM_SEQ];
   int flag_pending[NUM_SEQ];
   pending_t retire_fifo[RETIRE_UNITS][$];
@@ -216,6 +216,7 @@ module tb_sched_env
     record_status[serial] = ST_OK;
     record_resolve[serial] = -1;
     record_abandoned[serial] = 1'b0;
+    record_affected[serial] = -1;
     open_records++;
     source_queue.push_back(serial);
   endtask
@@ -315,7 +316,6 @@ module tb_sched_env
     kill_vector = '0;
     for (int q = 0; q < NUM_SEQ; q++) begin
       flag[q] = 1'b0;
-      flag_set_cycle[q] = 0;
       flag_settle[q] = 0;
       flag_pending[q] = 0;
     end
@@ -331,10 +331,24 @@ module tb_sched_env
     current_serial = -1;
   endfunction
 
-  function automatic void set_flag(int seq, int at);
-    if (!flag[seq]) flag_set_cycle[seq] = at;
+  // a failed append fails the later jobs of its sequence, never the earlier ones
+  function automatic void set_flag(int seq, int at, int origin);
     flag[seq] = 1'b1;
     flag_settle[seq] = at + SETTLE;
+    for (int e = origin + 1; e < num_records; e++) begin
+      if (int'(record_job[e].seq) == seq && !record_abandoned[e] && record_end[e] < 0
+          && record_affected[e] < 0) begin
+        record_affected[e] = at;
+      end
+    end
+  endfunction
+
+  function automatic void clear_flag(int seq, int at);
+    flag[seq] = 1'b0;
+    flag_settle[seq] = at + SETTLE;
+    for (int e = 0; e < num_records; e++) begin
+      if (int'(record_job[e].seq) == seq && record_end[e] < 0) record_affected[e] = -1;
+    end
   endfunction
 
   // observed transfers
@@ -343,6 +357,9 @@ module tb_sched_env
       check(presenting, "job accepted that was not presented");
       if (presenting) begin
         record_accept[present_serial] = cycle;
+        if (flag[record_job[present_serial].seq] && record_affected[present_serial] < 0) begin
+          record_affected[present_serial] = cycle;
+        end
         presenting = 1'b0;
         void'(source_queue.pop_front());
       end
@@ -370,8 +387,9 @@ module tb_sched_env
         end
       end
     end
-    check(!(flag[seq] && flag_set_cycle[seq] <= cycle - FLAG_LAG),
-          "job of a failed sequence started");
+    check(
+        !(flag[seq] && record_affected[serial] >= 0 && record_affected[serial] <= cycle - FLAG_LAG),
+        "job of a failed sequence started");
   endfunction
 
   function automatic void sample_issue();
@@ -471,7 +489,8 @@ module tb_sched_env
     check(record_last_retire[serial] < cycle, "job ended in the cycle of a retirement");
     if (job_end.status == ST_DEPENDENCY) begin
       check(record_issued[serial] == 0, "dependency end after a partition was issued");
-      check(flag[seq], "dependency end without a failed append");
+      check(flag[seq] && record_affected[serial] >= 0,
+            "dependency end without a failed append ahead of the job");
     end else if (job_end.status == ST_OK) begin
       if (record_kill[serial] < 0) begin
         check(record_issued[serial] == record_count[serial],
@@ -511,8 +530,9 @@ module tb_sched_env
       if (serial >= 0 && record_accept[serial] >= 0 && record_end[serial] < 0 && record_issued[serial] == 0
           && record_kill[serial] < 0) begin
         seq = int'(record_job[serial].seq);
-        if (flag[seq] && cycle - (flag_set_cycle[seq] > record_accept[serial] ?
-                                  flag_set_cycle[seq] : record_accept[serial]) == END_BOUND) begin
+        if (flag[seq] && record_affected[serial] >= 0 && cycle - (record_affected[serial] >
+            record_accept[serial] ? record_affected[serial] : record_accept[serial]) == END_BOUND)
+        begin
           check(1'b0, "waiting job of a failed sequence did not end");
         end
       end
@@ -544,7 +564,7 @@ module tb_sched_env
     if (!record_job[serial].append) return;
     if (record_issued[serial] == 0) begin
       // the append never started, so it fails with the job
-      set_flag(seq, at);
+      set_flag(seq, at, serial);
       flag_pending[seq]++;
     end else if (record_resolve[serial] < 0) begin
       for (int k = reserve_events.size() - 1; k >= 0; k--) begin
@@ -681,7 +701,7 @@ module tb_sched_env
       if (record_resolve[serial] < 0) record_resolve[serial] = next;
       append_failed_valid <= 1'b1;
       append_failed_job   <= record_job[serial].job;
-      set_flag(int'(record_job[serial].seq), next);
+      set_flag(int'(record_job[serial].seq), next, serial);
     end
 
     // sequence clears
@@ -696,8 +716,7 @@ module tb_sched_env
     if (id >= 0) begin
       seq_clear_valid <= 1'b1;
       seq_clear_seq   <= SEQ_W'(id);
-      flag[id] = 1'b0;
-      flag_settle[id] = next + SETTLE;
+      clear_flag(id, next);
     end
   endtask
 
@@ -982,6 +1001,61 @@ module tb_sched_env
     wait_cycles(4);
   endtask
 
+  task automatic test_kill_behind_older();
+    int blocker;
+    int older;
+    int appender;
+    int younger;
+    quiet_knobs();
+
+    // older job of the sequence waiting in the start queue
+    retire_min[UNIT_FETCH] = 30;
+    retire_max[UNIT_FETCH] = 40;
+    add_job(1, 1'b0, 40 * 16, 16, blocker);
+    add_job(11, 1'b0, 64, 16, older);
+    add_job(11, 1'b1, 64, 16, appender);
+    add_job(11, 1'b0, 64, 16, younger);
+    while (record_accept[younger] < 0) wait_cycles(1);
+    wait_cycles(20);
+    check(record_first_issue[older] < 0, "older job not waiting when the append is killed");
+    kill_requests.push_back(appender);
+    wait_cycles(KILL_BOUND);
+    check(record_end[appender] >= 0 && record_issued[appender] == 0,
+          "waiting append job not ended at once by a kill");
+    wait_cycles(SETTLE);
+    check(seq_failed[11], "killed append did not set the sequence flag");
+    check(record_end[younger] >= 0 && record_status[younger] == ST_DEPENDENCY,
+          "job behind a killed append did not end with DEPENDENCY");
+    wait_idle();
+    check(record_status[older] == ST_OK && record_issued[older] == record_count[older],
+          "job ahead of a killed append did not run");
+    clear_requests.push_back(11);
+    wait_cycles(4);
+
+    // older append of the sequence parked in the issue stage
+    quiet_knobs();
+    fetch_hold = 1'b1;
+    add_job(1, 1'b0, 4 * 16, 16, blocker);
+    add_job(12, 1'b1, 64, 16, older);
+    add_job(12, 1'b1, 64, 16, appender);
+    add_job(12, 1'b0, 16, 16, younger);
+    wait_cycles(40);
+    check(record_issued[blocker] == 4 && record_issued[older] == 0, "fetch path not full");
+    kill_requests.push_back(appender);
+    wait_cycles(KILL_BOUND);
+    check(record_end[appender] >= 0 && record_issued[appender] == 0,
+          "waiting append job not ended at once by a kill");
+    fetch_hold = 1'b0;
+    wait_idle();
+    check(seq_failed[12], "killed append did not set the sequence flag");
+    check(record_status[older] == ST_OK && record_issued[older] == record_count[older],
+          "parked job ahead of a killed append did not run");
+    check(record_status[younger] == ST_DEPENDENCY && record_issued[younger] == 0,
+          "job behind a killed append did not end with DEPENDENCY");
+    clear_requests.push_back(12);
+    wait_cycles(4);
+  endtask
+
   task automatic test_random(input int jobs);
     noisy_knobs();
     for (int k = 0; k < jobs; k++) add_random_job(6, 50);
@@ -1054,6 +1128,7 @@ module tb_sched_env
     test_append_channel();
     test_append_failure();
     test_kill();
+    test_kill_behind_older();
     test_random(400);
     test_reset();
     final_checks();
