@@ -446,7 +446,7 @@ TB_TEST(reset_mid_traffic_appends, 0x5EED0511, 32) {
   // appends whose writes answer late, with readers behind them
   std::vector<uint64_t> lines;
   for (uint8_t s = 1; s <= 4; s++) {
-    Sequence &sequence = env.work.sequence(s, 200 + 30 * s, 300);
+    Sequence &sequence = env.work.sequence(s, 200 + 30 * s, 400);
     const uint32_t len = sequence.length + s;
     for (uint32_t pos = sequence.length; pos < len; pos++) {
       const uint64_t line = env.work.token_addr(sequence, 0, pos, false);
