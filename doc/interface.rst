@@ -413,7 +413,9 @@ Completion ring
 Each job ends with exactly one 16-byte completion record, written to
 ``CPL_BASE + 16 * (CPL_PROD mod 2^CPL_SIZE)``. ``CPL_PROD`` advances when the
 record's write response returns. Records of one sequence are written in
-descriptor order, after every older record of the sequence. Records of different
+descriptor order, after every older record of the sequence. The record of a
+descriptor whose read returned an error waits for no sequence, because the
+descriptor has no readable sequence number. Records of different
 sequences are independent, so the ring as a whole is not in descriptor order. A
 record is written only while ``(CPL_PROD - CPL_CONS) mod 2^16`` is below the ring
 size; while the ring is full,

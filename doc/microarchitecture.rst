@@ -76,8 +76,11 @@ for them. A job is ready when it has ended, when its ``append_done`` has arrived
 if it had ``append_start``, and when the record of the previous job of its sequence
 has been selected. That previous job is found when the descriptor is validated or
 finished, which happens in descriptor order, and is kept as a link in the job's
-table entry, so no search of the table is needed later. A descriptor whose read
-returned an error has no sequence and waits for no other record.
+table entry, so no search of the table is needed later. Jobs that end in the job
+queue itself (an invalid descriptor, or a job without ``append`` that is killed
+before it is dispatched) are linked in the same way, so their records also wait for
+the older records of their sequence. A descriptor whose read returned an error has
+no sequence and waits for no other record.
 
 Errors and abort
 ----------------
@@ -97,6 +100,10 @@ is working on:
 * the write-back unit stops issuing writes of the job (bursts already started
   finish with their remaining beats) and retires the partition once every write
   it issued is acknowledged.
+
+A job that is killed before it is dispatched ends in the job queue, unless it has
+``append`` set. A killed append job goes on to the scheduler, which drops it and
+sets the append-failed flag of its sequence, because its append fails with the job.
 
 Compute stream contracts
 ------------------------

@@ -12,6 +12,7 @@ module bza_job_table_chk
     input logic [NUM_JOBS-1:0] append_wait,
     input logic [NUM_JOBS-1:0] waiting,
     input logic [NUM_JOBS-1:0] dep,
+    input logic [NUM_JOBS-1:0] tail_hit,
 
     input logic             alloc_valid,
     input logic [JOB_W-1:0] alloc_job,
@@ -69,6 +70,9 @@ module bza_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(accept_valid && finish_valid));
   a_dep_killed :
   assert property (@(posedge clk) disable iff (!rst_n) (dep & ~kill) == '0);
+  // at most one open tail per sequence, so the link names one job
+  a_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tail_hit));
   a_waiting_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       (waiting & recorded) == '0 && (waiting & ~in_use) == '0);
@@ -86,6 +90,7 @@ bind bza_job_table bza_job_table_chk u_job_table_chk (
     .append_wait(append_wait),
     .waiting(waiting),
     .dep(dep),
+    .tail_hit(tail_hit),
     .alloc_valid(alloc_valid),
     .alloc_job(alloc_job),
     .dispatch_valid(dispatch_valid),

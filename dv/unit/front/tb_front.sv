@@ -1261,6 +1261,7 @@ module tb_front;
     test_dependency_marks();
     test_abort_commit_race();
     test_abort_held_append();
+    test_queue_end_order();
 
     $display("tb_front: finished after %0d cycles", cycle);
     $display("tb_front: %0d passed, %0d failed", passed, failed);

@@ -1368,3 +1368,95 @@ task automatic test_abort_held_append();
   check(!plan[held_plain].dispatched, "the aborted plain job does not reach the scheduler");
   check_counters("aborts in descriptor fetch");
 endtask
+
+task automatic expect_no_record(input int n, input int cycles, input string what);
+  int written;
+  written = records_aw;
+  wait_cycles(cycles);
+  consume();
+  check(records_aw == written && !plan[n].done, what);
+endtask
+
+task automatic test_queue_end_order();
+  int older;
+  int bad;
+  int other;
+  int younger;
+  int aborted;
+  int entry;
+  int job;
+  submit_t s;
+  logic [31:0] word;
+  $display("tb_front: records of jobs that end in the job queue");
+  start(default_cfg());
+
+  // an invalid descriptor waits for the older job of its sequence
+  older = post(seq_submit(50, 1'b0, 1'b1));
+  s = seq_submit(50, 1'b0, 1'b0);
+  s.d.qtok = 8'h00;
+  bad = post(s);
+  other = post(seq_submit(51, 1'b0, 1'b0));
+  doorbell();
+  wait_dispatched(older, job);
+  wait_ended(other);
+  wait_acked(1);
+  expect_no_record(bad, 300, "the invalid descriptor waits for the held job of its sequence");
+  check(plan[other].done, "a job of another sequence passes the invalid descriptor");
+  find_entry(bad, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_DESC_INVALID) && int'(word[26:24]) == STATE_DONE,
+        $sformatf("the waiting invalid descriptor shows done (0x%08h)", word));
+  release_job(older);
+  pump();
+
+  // a job killed at the scheduler waits for the older job of its sequence
+  older   = post(seq_submit(54, 1'b0, 1'b1));
+  aborted = post(seq_submit(54, 1'b0, 1'b1));
+  doorbell();
+  wait_dispatched(older, job);
+  wait_dispatched(aborted, job);
+  reg_write(A_ABORT, 32'(aborted));
+  plan[aborted].status = ST_ABORTED;
+  count_aborts++;
+  wait_ended(aborted);
+  expect_no_record(aborted, 300, "the aborted job waits for the held job of its sequence");
+  release_job(older);
+  pump();
+
+  // a plain job killed in descriptor fetch waits for the older job of its sequence
+  sched_ready_pct = 0;
+  older = post(seq_submit(55, 1'b0, 1'b1));
+  aborted = post(seq_submit(55, 1'b0, 1'b0));
+  doorbell();
+  wait_cycles(300);
+  check(!plan[older].dispatched, "no job dispatched while the scheduler is not ready");
+  reg_write(A_ABORT, 32'(aborted));
+  plan[aborted].status = ST_ABORTED;
+  plan[aborted].valid  = 1'b0;
+  count_aborts++;
+  wait_cycles(20);
+  find_entry(aborted, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_ABORTED) && int'(word[26:24]) == STATE_DONE, $sformatf(
+        "the job aborted in descriptor fetch ends in the job queue (0x%08h)", word));
+  sched_ready_pct = 80;
+  wait_dispatched(older, job);
+  expect_no_record(aborted, 300, "the job aborted in fetch waits for the held job of its sequence");
+  release_job(older);
+  pump();
+  check(!plan[aborted].dispatched, "the job aborted in fetch does not reach the scheduler");
+
+  // a descriptor whose read failed has no sequence and waits for nothing
+  older = post(seq_submit(56, 1'b0, 1'b1));
+  doorbell();
+  wait_dispatched(older, job);
+  younger = post(seq_submit(56, 1'b0, 1'b0));
+  hub_err_line[(sw.desc_base>>6)+64'(younger%ring_entries(sw.desc_size))] = 1'b1;
+  doorbell();
+  wait_acked(records_acked + 1);
+  consume();
+  check(plan[younger].read_error && plan[younger].done && !plan[older].done,
+        "the record of a failed descriptor read passes the held job");
+  hub_err_line.delete();
+  release_job(older);
+  pump();
+  check_counters("records of jobs that end in the job queue");
+endtask
