@@ -643,6 +643,7 @@ endtask
 
 task automatic test_aborts();
   sw_cfg_t c;
+  desc_t d;
   int first;
   int job;
   int entry;
@@ -710,7 +711,9 @@ task automatic test_aborts();
   // a job whose descriptor is still being read
   hub_latency_min = 3000;
   hub_latency_max = 3000;
-  n = post(plain(random_desc()));
+  d = random_desc();
+  d.append[0] = 1'b0;
+  n = post(plain(d));
   doorbell();
   guard = 0;
   while (fetch_next <= n && guard < 2000) begin
@@ -1325,4 +1328,135 @@ task automatic test_abort_commit_race();
   check(aborted != 0 && kept != 0, $sformatf(
         "the sweep lands on both sides of the commit (%0d aborted, %0d kept)", aborted, kept));
   check_counters("abort and commit");
+endtask
+
+task automatic test_abort_held_append();
+  int head;
+  int held_append;
+  int held_plain;
+  int entry;
+  int job;
+  logic [31:0] word;
+  $display("tb_front: aborts of jobs held in descriptor fetch");
+  start(default_cfg());
+  sched_ready_pct = 0;
+  head = post(seq_submit(40, 1'b0, 1'b0));
+  held_append = post(seq_submit(40, 1'b1, 1'b0));
+  held_plain = post(seq_submit(41, 1'b0, 1'b0));
+  doorbell();
+  wait_cycles(300);
+  check(!plan[head].dispatched, "no job dispatched while the scheduler is not ready");
+
+  // the append goes on to the scheduler, the plain job ends in the job queue
+  reg_write(A_ABORT, 32'(held_append));
+  reg_write(A_ABORT, 32'(held_plain));
+  count_aborts += 2;
+  plan[held_append].status = ST_ABORTED;
+  plan[held_append].append_report = 1'b0;
+  plan[held_append].committed = 1'b0;
+  plan[held_append].saturations = '0;
+  plan[held_plain].status = ST_ABORTED;
+  plan[held_plain].valid = 1'b0;
+  wait_cycles(20);
+  find_entry(held_append, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_ABORTED) && int'(word[26:24]) == STATE_ENDING, $sformatf(
+        "held append shows ending and ABORTED (0x%08h)", word));
+  sched_ready_pct = 80;
+  wait_dispatched(held_append, job);
+  check(job == entry, "the aborted append reaches the scheduler");
+  pump();
+  check(!plan[held_plain].dispatched, "the aborted plain job does not reach the scheduler");
+  check_counters("aborts in descriptor fetch");
+endtask
+
+task automatic expect_no_record(input int n, input int cycles, input string what);
+  int written;
+  written = records_aw;
+  wait_cycles(cycles);
+  consume();
+  check(records_aw == written && !plan[n].done, what);
+endtask
+
+task automatic test_queue_end_order();
+  int older;
+  int bad;
+  int other;
+  int younger;
+  int aborted;
+  int entry;
+  int job;
+  submit_t s;
+  logic [31:0] word;
+  $display("tb_front: records of jobs that end in the job queue");
+  start(default_cfg());
+
+  // an invalid descriptor waits for the older job of its sequence
+  older = post(seq_submit(50, 1'b0, 1'b1));
+  s = seq_submit(50, 1'b0, 1'b0);
+  s.d.qtok = 8'h00;
+  bad = post(s);
+  other = post(seq_submit(51, 1'b0, 1'b0));
+  doorbell();
+  wait_dispatched(older, job);
+  wait_ended(other);
+  wait_acked(1);
+  expect_no_record(bad, 300, "the invalid descriptor waits for the held job of its sequence");
+  check(plan[other].done, "a job of another sequence passes the invalid descriptor");
+  find_entry(bad, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_DESC_INVALID) && int'(word[26:24]) == STATE_DONE,
+        $sformatf("the waiting invalid descriptor shows done (0x%08h)", word));
+  release_job(older);
+  pump();
+
+  // a job killed at the scheduler waits for the older job of its sequence
+  older   = post(seq_submit(54, 1'b0, 1'b1));
+  aborted = post(seq_submit(54, 1'b0, 1'b1));
+  doorbell();
+  wait_dispatched(older, job);
+  wait_dispatched(aborted, job);
+  reg_write(A_ABORT, 32'(aborted));
+  plan[aborted].status = ST_ABORTED;
+  count_aborts++;
+  wait_ended(aborted);
+  expect_no_record(aborted, 300, "the aborted job waits for the held job of its sequence");
+  release_job(older);
+  pump();
+
+  // a plain job killed in descriptor fetch waits for the older job of its sequence
+  sched_ready_pct = 0;
+  older = post(seq_submit(55, 1'b0, 1'b1));
+  aborted = post(seq_submit(55, 1'b0, 1'b0));
+  doorbell();
+  wait_cycles(300);
+  check(!plan[older].dispatched, "no job dispatched while the scheduler is not ready");
+  reg_write(A_ABORT, 32'(aborted));
+  plan[aborted].status = ST_ABORTED;
+  plan[aborted].valid  = 1'b0;
+  count_aborts++;
+  wait_cycles(20);
+  find_entry(aborted, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_ABORTED) && int'(word[26:24]) == STATE_DONE, $sformatf(
+        "the job aborted in descriptor fetch ends in the job queue (0x%08h)", word));
+  sched_ready_pct = 80;
+  wait_dispatched(older, job);
+  expect_no_record(aborted, 300, "the job aborted in fetch waits for the held job of its sequence");
+  release_job(older);
+  pump();
+  check(!plan[aborted].dispatched, "the job aborted in fetch does not reach the scheduler");
+
+  // a descriptor whose read failed has no sequence and waits for nothing
+  older = post(seq_submit(56, 1'b0, 1'b1));
+  doorbell();
+  wait_dispatched(older, job);
+  younger = post(seq_submit(56, 1'b0, 1'b0));
+  hub_err_line[(sw.desc_base>>6)+64'(younger%ring_entries(sw.desc_size))] = 1'b1;
+  doorbell();
+  wait_acked(records_acked + 1);
+  consume();
+  check(plan[younger].read_error && plan[younger].done && !plan[older].done,
+        "the record of a failed descriptor read passes the held job");
+  hub_err_line.delete();
+  release_job(older);
+  pump();
+  check_counters("records of jobs that end in the job queue");
 endtask
