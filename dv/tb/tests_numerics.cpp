@@ -10,7 +10,7 @@ namespace tb {
 
 namespace {
 
-// 16 of the 64 jobs of each data set keep the two tests near a minute each
+// 16 of the 64 jobs of each data set keep each test near two minutes
 constexpr int kNumericsJobs = 16;
 
 Descriptor from_bytes(const std::array<uint8_t, 64> &bytes) {
