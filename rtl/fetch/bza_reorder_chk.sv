@@ -49,7 +49,6 @@ module bza_reorder_chk
       drop_valid |-> valid_q[drop_slot] && !done_q[drop_slot] && beats_q[drop_slot] == '0)
   else $error("dropped burst already has data");
 
-  // the reads of a block may follow the release of its slots
   // allocated slots are exactly the ring behind the head
   logic [KV_SLOT_W-1:0] ring_tail;
   logic [REORDER_SLOTS-1:0] in_ring;
@@ -70,6 +69,7 @@ module bza_reorder_chk
   assert property (@(posedge clk) !rst_n || !can_alloc || !valid_q[alloc_slot])
   else $error("next slot to allocate is in use");
 
+  // the reads of a block may follow the release of its slots
   a_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> valid_q[rd_slot] || busy[rd_slot])
   else $error("read of a free slot");
