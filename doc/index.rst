@@ -8,5 +8,7 @@ Berezina-ATTN
    microarchitecture
    scheduler
    compute
+   append
    ordering_model
+   formal
    design_review

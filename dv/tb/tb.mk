@@ -4,7 +4,8 @@ TB_CASES ?= dv/tests/cases
 VERILATOR ?= verilator
 
 TB_RTL_F := rtl/bza.f
-TB_SVA := dv/sva/bza_axil_chk.sv dv/sva/bza_axi_rd_chk.sv dv/sva/bza_axi_wr_chk.sv dv/sva/bza_top_bind.sv
+TB_SVA := dv/sva/bza_axil_chk.sv dv/sva/bza_axi_rd_chk.sv dv/sva/bza_axi_wr_chk.sv dv/sva/bza_top_bind.sv \
+  dv/sva/bza_fetch_account.sv
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_SVA) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -21,7 +22,9 @@ TB_VFLAGS := --cc --exe --build --timing --assert -Wall -Wno-fatal --unroll-coun
 
 TB_BIN32 := $(TB_BUILD)/rows32/Vbza_top
 TB_BIN8 := $(TB_BUILD)/rows8/Vbza_top
-TB_RUN_FLAGS := +known=$(TB_CASES)/known_issues.list +rows8=$(TB_BIN8) +jobs=$(TB_JOBS) +logs=$(TB_BUILD)/logs
+TB_NUMERICS := $(TB_BUILD)/numerics
+TB_RUN_FLAGS := +known=$(TB_CASES)/known_issues.list +rows8=$(TB_BIN8) +jobs=$(TB_JOBS) +logs=$(TB_BUILD)/logs \
+  +numerics=$(TB_NUMERICS)
 
 .PHONY: tb-build tb-test tb-perf tb-run tb-clean
 

@@ -8,11 +8,17 @@ module bza_job_table_chk
     input logic [NUM_JOBS-1:0] recorded,
     input logic [NUM_JOBS-1:0] kill,
     input logic [NUM_JOBS-1:0] in_use,
+    input logic [NUM_JOBS-1:0] pred_valid,
+    input logic [NUM_JOBS-1:0] append_wait,
+    input logic [NUM_JOBS-1:0] waiting,
+    input logic [NUM_JOBS-1:0] dep,
+    input logic [NUM_JOBS-1:0] tail_hit,
 
     input logic             alloc_valid,
     input logic [JOB_W-1:0] alloc_job,
     input logic             dispatch_valid,
     input logic [JOB_W-1:0] dispatch_job,
+    input logic             accept_valid,
     input logic             finish_valid,
     input logic [JOB_W-1:0] finish_job,
     input logic             end_valid,
@@ -56,6 +62,21 @@ module bza_job_table_chk
   a_kill_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) (kill & ~in_use) == '0);
 
+  // records wait for the append and for earlier records of the sequence
+  a_record_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_take |-> !pred_valid[record_job] && !append_wait[record_job] && !waiting[record_job]);
+  a_accept_finish_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_valid && finish_valid));
+  a_dep_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) (dep & ~kill) == '0);
+  // at most one open tail per sequence, so the link names one job
+  a_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tail_hit));
+  a_waiting_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (waiting & recorded) == '0 && (waiting & ~in_use) == '0);
+
 endmodule
 
 bind bza_job_table bza_job_table_chk u_job_table_chk (
@@ -65,10 +86,16 @@ bind bza_job_table bza_job_table_chk u_job_table_chk (
     .recorded(recorded),
     .kill(kill),
     .in_use(in_use),
+    .pred_valid(pred_valid),
+    .append_wait(append_wait),
+    .waiting(waiting),
+    .dep(dep),
+    .tail_hit(tail_hit),
     .alloc_valid(alloc_valid),
     .alloc_job(alloc_job),
     .dispatch_valid(dispatch_valid),
     .dispatch_job(dispatch_job),
+    .accept_valid(accept_valid),
     .finish_valid(finish_valid),
     .finish_job(finish_job),
     .end_valid(end_valid),

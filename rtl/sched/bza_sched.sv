@@ -12,6 +12,7 @@ module bza_sched
     bza_part_if.source part_walk,
     bza_part_if.source part_query,
     bza_part_if.source part_wb,
+    bza_part_if.source part_append,
 
     bza_retire_if.sink retire_walk,
     bza_retire_if.sink retire_query,
@@ -53,6 +54,7 @@ module bza_sched
 
   logic [FLAG_SETS-1:0] flag_set_valid;
   logic [FLAG_SETS-1:0][SEQ_W-1:0] flag_set_seq;
+  logic [FLAG_SETS-1:0] issue_set_valid;
   logic [NUM_SEQ-1:0] flag_set;
   logic [NUM_SEQ-1:0] flag_clear;
 
@@ -78,6 +80,7 @@ module bza_sched
   logic [JOB_W-1:0] issue_release_job;
 
   logic part_valid;
+  logic part_append_valid;
   part_t part;
   logic issue_fire;
   logic issue_first;
@@ -128,9 +131,17 @@ module bza_sched
     else seq_failed <= (seq_failed & ~flag_clear) | flag_set;
   end
 
+  // a job of the same sequence in the issue stage is always older than a job dropped from
+  // the start queue, so the issue stage ignores that set
+  always_comb begin
+    issue_set_valid = flag_set_valid;
+    issue_set_valid[SET_QUEUE] = 1'b0;
+  end
+
   bza_sched_queue #(
       .DEPTH           (QUEUE_DEPTH),
       .FLAG_SETS       (FLAG_SETS),
+      .SET_DROP        (SET_QUEUE),
       .RESERVE_AT_ISSUE(RESERVE_AT_ISSUE)
   ) u_queue (
       .clk                (clk),
@@ -174,7 +185,7 @@ module bza_sched
       .start_failed    (start_failed),
       .busy            (issue_busy),
       .job_kill        (job_kill),
-      .flag_set_valid  (flag_set_valid),
+      .flag_set_valid  (issue_set_valid),
       .flag_set_seq    (flag_set_seq),
       .flag_clear_valid(seq_clear_valid),
       .flag_clear_seq  (seq_clear_seq),
@@ -182,7 +193,9 @@ module bza_sched
       .walk_ready      (part_walk.ready),
       .query_ready     (part_query.ready),
       .wb_ready        (part_wb.ready),
+      .append_ready    (part_append.ready),
       .part_valid      (part_valid),
+      .append_valid    (part_append_valid),
       .part            (part),
       .fire            (issue_fire),
       .fire_first      (issue_first),
@@ -224,5 +237,7 @@ module bza_sched
   assign part_query.part = part;
   assign part_wb.valid = part_valid;
   assign part_wb.part = part;
+  assign part_append.valid = part_append_valid;
+  assign part_append.part = part;
 
 endmodule

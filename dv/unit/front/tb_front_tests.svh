@@ -86,6 +86,7 @@ task automatic restart_rings(input int unsigned desc_size, input int unsigned cp
   plan.delete();
   n_of_index.delete();
   end_order.delete();
+  seq_last_record.delete();
   sw_prod = 0;
   sw_cpl_cons = 0;
   announced = 0;
@@ -642,6 +643,7 @@ endtask
 
 task automatic test_aborts();
   sw_cfg_t c;
+  desc_t d;
   int first;
   int job;
   int entry;
@@ -709,7 +711,9 @@ task automatic test_aborts();
   // a job whose descriptor is still being read
   hub_latency_min = 3000;
   hub_latency_max = 3000;
-  n = post(plain(random_desc()));
+  d = random_desc();
+  d.append[0] = 1'b0;
+  n = post(plain(d));
   doorbell();
   guard = 0;
   while (fetch_next <= n && guard < 2000) begin
@@ -1162,4 +1166,297 @@ task automatic test_mid_reset();
   kv_on = 1'b0;
   wait_cycles(3);
   check_counters("traffic after reset");
+endtask
+
+// append jobs and record order
+function automatic submit_t seq_submit(input logic [7:0] seq, input bit append, input bit hold);
+  submit_t s;
+  s = plain(base_desc());
+  s.d.seq = seq;
+  s.d.append = {7'h0, append};
+  s.d.source_ptr[5:0] = 6'h0;
+  s.hold = hold;
+  s.append_report = append;
+  s.committed = append;
+  s.saturations = append ? 32'(between(1, 9)) : 32'd0;
+  return s;
+endfunction
+
+task automatic wait_ended(input int n);
+  int guard;
+  guard = 0;
+  while (plan[n].end_cycle == 0 && guard < WAIT_LIMIT) begin
+    @(posedge clk);
+    guard++;
+  end
+  check(plan[n].end_cycle != 0, $sformatf("descriptor %0d ends", n));
+endtask
+
+task automatic test_record_waits();
+  int first_append;
+  int younger;
+  int other;
+  longint unsigned released;
+  $display("tb_front: records wait for append_done and for their sequence");
+  start(default_cfg());
+
+  // the append report comes long after the job end
+  first_append = post(seq_submit(20, 1'b1, 1'b0));
+  plan[first_append].done_late = 1'b1;
+  plan[first_append].done_hold = 1'b1;
+  younger = post(seq_submit(20, 1'b0, 1'b0));
+  other = post(seq_submit(21, 1'b0, 1'b0));
+  doorbell();
+  wait_ended(first_append);
+  wait_ended(younger);
+  wait_ended(other);
+  wait_acked(1);
+  wait_cycles(300);
+  check(records_aw == 1, $sformatf("only the other sequence's record is written (%0d)", records_aw
+        ));
+  consume();
+  check(plan[other].done && !plan[first_append].done && !plan[younger].done,
+        "the job of another sequence passes the waiting append");
+  released = cycle;
+  plan[first_append].done_hold = 1'b0;
+  pump();
+  check(plan[first_append].done_cycle >= released, "append_done sent after the release");
+
+  // random lengths of append reports over a few sequences
+  for (int i = 0; i < 120; i++) begin
+    submit_t s;
+    s = seq_submit(8'(between(0, 3)), chance(60), 1'b0);
+    s.done_late = chance(60);
+    s.committed = s.append_report && chance(80);
+    if (chance(5)) s.d.qtok[3:0] = 4'd0;
+    submit_q.push_back(s);
+  end
+  end_delay_max = 80;
+  pump();
+  check_counters("record order");
+endtask
+
+task automatic test_dependency_marks();
+  int older;
+  int failing;
+  int younger_append;
+  int younger_ended;
+  int other;
+  int n_list[5];
+  logic [NUM_JOBS-1:0] expect_dep;
+  int guard;
+  $display("tb_front: dependency marks after a failed append");
+  start(default_cfg());
+  older = post(seq_submit(7, 1'b0, 1'b1));
+  failing = post(seq_submit(7, 1'b1, 1'b1));
+  younger_append = post(seq_submit(7, 1'b1, 1'b1));
+  other = post(seq_submit(9, 1'b1, 1'b1));
+  younger_ended = post(seq_submit(7, 1'b0, 1'b0));
+  plan[failing].committed = 1'b0;
+  doorbell();
+  n_list = '{older, failing, younger_append, other, younger_ended};
+  foreach (n_list[i]) begin
+    int job;
+    wait_dispatched(n_list[i], job);
+    check(job >= 0, "marked-test job dispatched");
+  end
+  wait_ended(younger_ended);
+  wait_cycles(10);
+  check(job_dep == '0 && records_aw == 0, "no marks and no records before the failure");
+
+  fail_pulses.push_back(plan[failing].job);
+  guard = 0;
+  while (!append_failed_valid && guard < 100) begin
+    @(posedge clk);
+    guard++;
+  end
+  repeat (DEP_MARK_LATENCY) @(posedge clk);
+  expect_dep = (NUM_JOBS'(1) << plan[younger_append].job) | (NUM_JOBS'(1) << plan[younger_ended].job);
+  check(job_dep == expect_dep, $sformatf(
+        "job_dep marks exactly the younger jobs of the sequence (0x%016h, expected 0x%016h)",
+        job_dep,
+        expect_dep
+        ));
+  check((job_kill & expect_dep) == expect_dep, "marked jobs are killed");
+  check(!job_kill[plan[older].job] && !job_kill[plan[failing].job] && !job_kill[plan[other].job],
+        "older jobs and other sequences are not killed");
+  plan[younger_append].status = ST_DEPENDENCY;
+  plan[younger_append].dep_expected = 1'b1;
+  plan[younger_ended].status = ST_DEPENDENCY;
+  plan[younger_ended].dep_expected = 1'b1;
+
+  // the marked append still reports committed, and the record must not show it
+  foreach (n_list[i]) release_job(n_list[i]);
+  pump();
+  check(job_dep == '0, "job_dep clears with the table entries");
+  check_counters("dependency marks");
+endtask
+
+task automatic test_abort_commit_race();
+  int n;
+  int aborted;
+  int kept;
+  logic [31:0] data;
+  $display("tb_front: abort racing the commit of a waiting record");
+  start(default_cfg());
+  aborted = 0;
+  kept = 0;
+  for (int offset = 0; offset < 14; offset++) begin
+    n = post(seq_submit(30, 1'b1, 1'b0));
+    plan[n].done_late = 1'b1;
+    plan[n].done_hold = 1'b1;
+    plan[n].either = 1'b1;
+    plan[n].other_status = ST_ABORTED;
+    doorbell();
+    wait_ended(n);
+    wait_cycles(5);
+    plan[n].done_hold = 1'b0;
+    wait_cycles(offset);
+    reg_write(A_ABORT, 32'(n));
+    wait_acked(records_acked + 1);
+    consume();
+    reg_read(counter_addr(C_ABORTS), data);
+    check((int'(data) > int'(count_aborts)) == (last_status == ST_ABORTED), $sformatf(
+          "abort at offset %0d counted exactly when the record shows ABORTED", offset));
+    if (int'(data) > int'(count_aborts)) begin
+      aborted++;
+      count_aborts++;
+    end else begin
+      kept++;
+    end
+  end
+  check(aborted != 0 && kept != 0, $sformatf(
+        "the sweep lands on both sides of the commit (%0d aborted, %0d kept)", aborted, kept));
+  check_counters("abort and commit");
+endtask
+
+task automatic test_abort_held_append();
+  int head;
+  int held_append;
+  int held_plain;
+  int entry;
+  int job;
+  logic [31:0] word;
+  $display("tb_front: aborts of jobs held in descriptor fetch");
+  start(default_cfg());
+  sched_ready_pct = 0;
+  head = post(seq_submit(40, 1'b0, 1'b0));
+  held_append = post(seq_submit(40, 1'b1, 1'b0));
+  held_plain = post(seq_submit(41, 1'b0, 1'b0));
+  doorbell();
+  wait_cycles(300);
+  check(!plan[head].dispatched, "no job dispatched while the scheduler is not ready");
+
+  // the append goes on to the scheduler, the plain job ends in the job queue
+  reg_write(A_ABORT, 32'(held_append));
+  reg_write(A_ABORT, 32'(held_plain));
+  count_aborts += 2;
+  plan[held_append].status = ST_ABORTED;
+  plan[held_append].append_report = 1'b0;
+  plan[held_append].committed = 1'b0;
+  plan[held_append].saturations = '0;
+  plan[held_plain].status = ST_ABORTED;
+  plan[held_plain].valid = 1'b0;
+  wait_cycles(20);
+  find_entry(held_append, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_ABORTED) && int'(word[26:24]) == STATE_ENDING, $sformatf(
+        "held append shows ending and ABORTED (0x%08h)", word));
+  sched_ready_pct = 80;
+  wait_dispatched(held_append, job);
+  check(job == entry, "the aborted append reaches the scheduler");
+  pump();
+  check(!plan[held_plain].dispatched, "the aborted plain job does not reach the scheduler");
+  check_counters("aborts in descriptor fetch");
+endtask
+
+task automatic expect_no_record(input int n, input int cycles, input string what);
+  int written;
+  written = records_aw;
+  wait_cycles(cycles);
+  consume();
+  check(records_aw == written && !plan[n].done, what);
+endtask
+
+task automatic test_queue_end_order();
+  int older;
+  int bad;
+  int other;
+  int younger;
+  int aborted;
+  int entry;
+  int job;
+  submit_t s;
+  logic [31:0] word;
+  $display("tb_front: records of jobs that end in the job queue");
+  start(default_cfg());
+
+  // an invalid descriptor waits for the older job of its sequence
+  older = post(seq_submit(50, 1'b0, 1'b1));
+  s = seq_submit(50, 1'b0, 1'b0);
+  s.d.qtok = 8'h00;
+  bad = post(s);
+  other = post(seq_submit(51, 1'b0, 1'b0));
+  doorbell();
+  wait_dispatched(older, job);
+  wait_ended(other);
+  wait_acked(1);
+  expect_no_record(bad, 300, "the invalid descriptor waits for the held job of its sequence");
+  check(plan[other].done, "a job of another sequence passes the invalid descriptor");
+  find_entry(bad, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_DESC_INVALID) && int'(word[26:24]) == STATE_DONE,
+        $sformatf("the waiting invalid descriptor shows done (0x%08h)", word));
+  release_job(older);
+  pump();
+
+  // a job killed at the scheduler waits for the older job of its sequence
+  older   = post(seq_submit(54, 1'b0, 1'b1));
+  aborted = post(seq_submit(54, 1'b0, 1'b1));
+  doorbell();
+  wait_dispatched(older, job);
+  wait_dispatched(aborted, job);
+  reg_write(A_ABORT, 32'(aborted));
+  plan[aborted].status = ST_ABORTED;
+  count_aborts++;
+  wait_ended(aborted);
+  expect_no_record(aborted, 300, "the aborted job waits for the held job of its sequence");
+  release_job(older);
+  pump();
+
+  // a plain job killed in descriptor fetch waits for the older job of its sequence
+  sched_ready_pct = 0;
+  older = post(seq_submit(55, 1'b0, 1'b1));
+  aborted = post(seq_submit(55, 1'b0, 1'b0));
+  doorbell();
+  wait_cycles(300);
+  check(!plan[older].dispatched, "no job dispatched while the scheduler is not ready");
+  reg_write(A_ABORT, 32'(aborted));
+  plan[aborted].status = ST_ABORTED;
+  plan[aborted].valid  = 1'b0;
+  count_aborts++;
+  wait_cycles(20);
+  find_entry(aborted, entry, word);
+  check(entry >= 0 && word[23:16] == 8'(ST_ABORTED) && int'(word[26:24]) == STATE_DONE, $sformatf(
+        "the job aborted in descriptor fetch ends in the job queue (0x%08h)", word));
+  sched_ready_pct = 80;
+  wait_dispatched(older, job);
+  expect_no_record(aborted, 300, "the job aborted in fetch waits for the held job of its sequence");
+  release_job(older);
+  pump();
+  check(!plan[aborted].dispatched, "the job aborted in fetch does not reach the scheduler");
+
+  // a descriptor whose read failed has no sequence and waits for nothing
+  older = post(seq_submit(56, 1'b0, 1'b1));
+  doorbell();
+  wait_dispatched(older, job);
+  younger = post(seq_submit(56, 1'b0, 1'b0));
+  hub_err_line[(sw.desc_base>>6)+64'(younger%ring_entries(sw.desc_size))] = 1'b1;
+  doorbell();
+  wait_acked(records_acked + 1);
+  consume();
+  check(plan[younger].read_error && plan[younger].done && !plan[older].done,
+        "the record of a failed descriptor read passes the held job");
+  hub_err_line.delete();
+  release_job(older);
+  pump();
+  check_counters("records of jobs that end in the job queue");
 endtask

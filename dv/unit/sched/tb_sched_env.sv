@@ -25,6 +25,7 @@ module tb_sched_env
   localparam int SETTLE = 8;
   localparam int END_BOUND = 80;
   localparam int KILL_BOUND = 16;
+  localparam int PROGRESS_CYCLES = 5000;
 
   typedef struct packed {
     int serial;
@@ -45,6 +46,7 @@ module tb_sched_env
   bza_part_if part_walk ();
   bza_part_if part_query ();
   bza_part_if part_wb ();
+  bza_part_if part_append ();
   bza_retire_if retire_walk ();
   bza_retire_if retire_query ();
   bza_retire_if retire_fetch ();
@@ -61,6 +63,7 @@ module tb_sched_env
       .part_walk            (part_walk),
       .part_query           (part_query),
       .part_wb              (part_wb),
+      .part_append          (part_append),
       .retire_walk          (retire_walk),
       .retire_query         (retire_query),
       .retire_fetch         (retire_fetch),
@@ -90,6 +93,7 @@ module tb_sched_env
   status_e record_status[MAX_RECORDS];
   int record_resolve[MAX_RECORDS];
   bit record_abandoned[MAX_RECORDS];
+  int record_affected[MAX_RECORDS];
   int num_records;
   int open_records;
 
@@ -102,7 +106,6 @@ module tb_sched_env
   int id_release[NUM_JOBS];
   logic [NUM_JOBS-1:0] kill_vector;
   bit flag[NUM_SEQ];
-  int flag_set_cycle[NUM_SEQ];
   int flag_settle[NUM_SEQ];
   int flag_pending[NUM_SEQ];
   pending_t retire_fifo[RETIRE_UNITS][$];
@@ -110,11 +113,14 @@ module tb_sched_env
   pending_t fail_events[$];
   int issued_total;
   int partitions;
+  int append_takes;
+  int append_stalls;
   int fetch_inflight;
   bit fetch_retire_driven;
   int current_serial;
   bit in_reset;
   int first_cycle_after_reset;
+  int last_progress;
 
   // requests from the test sequence
   int kill_requests[$];
@@ -123,6 +129,7 @@ module tb_sched_env
 
   // knobs
   int ready_percent;
+  int append_ready_percent;
   int present_percent;
   int retire_min[RETIRE_UNITS];
   int retire_max[RETIRE_UNITS];
@@ -209,6 +216,7 @@ module tb_sched_env
     record_status[serial] = ST_OK;
     record_resolve[serial] = -1;
     record_abandoned[serial] = 1'b0;
+    record_affected[serial] = -1;
     open_records++;
     source_queue.push_back(serial);
   endtask
@@ -246,7 +254,8 @@ module tb_sched_env
   endtask
 
   task automatic quiet_knobs();
-    ready_percent   = 100;
+    ready_percent = 100;
+    append_ready_percent = 100;
     present_percent = 100;
     for (int u = 0; u < RETIRE_UNITS; u++) begin
       retire_min[u] = 0;
@@ -264,6 +273,7 @@ module tb_sched_env
 
   task automatic noisy_knobs();
     ready_percent = 75;
+    append_ready_percent = 70;
     present_percent = 60;
     retire_min[UNIT_WALK] = 1;
     retire_max[UNIT_WALK] = 30;
@@ -306,7 +316,6 @@ module tb_sched_env
     kill_vector = '0;
     for (int q = 0; q < NUM_SEQ; q++) begin
       flag[q] = 1'b0;
-      flag_set_cycle[q] = 0;
       flag_settle[q] = 0;
       flag_pending[q] = 0;
     end
@@ -322,10 +331,24 @@ module tb_sched_env
     current_serial = -1;
   endfunction
 
-  function automatic void set_flag(int seq, int at);
-    if (!flag[seq]) flag_set_cycle[seq] = at;
+  // a failed append fails the later jobs of its sequence, never the earlier ones
+  function automatic void set_flag(int seq, int at, int origin);
     flag[seq] = 1'b1;
     flag_settle[seq] = at + SETTLE;
+    for (int e = origin + 1; e < num_records; e++) begin
+      if (int'(record_job[e].seq) == seq && !record_abandoned[e] && record_end[e] < 0
+          && record_affected[e] < 0) begin
+        record_affected[e] = at;
+      end
+    end
+  endfunction
+
+  function automatic void clear_flag(int seq, int at);
+    flag[seq] = 1'b0;
+    flag_settle[seq] = at + SETTLE;
+    for (int e = 0; e < num_records; e++) begin
+      if (int'(record_job[e].seq) == seq && record_end[e] < 0) record_affected[e] = -1;
+    end
   endfunction
 
   // observed transfers
@@ -334,6 +357,9 @@ module tb_sched_env
       check(presenting, "job accepted that was not presented");
       if (presenting) begin
         record_accept[present_serial] = cycle;
+        if (flag[record_job[present_serial].seq] && record_affected[present_serial] < 0) begin
+          record_affected[present_serial] = cycle;
+        end
         presenting = 1'b0;
         void'(source_queue.pop_front());
       end
@@ -361,8 +387,9 @@ module tb_sched_env
         end
       end
     end
-    check(!(flag[seq] && flag_set_cycle[seq] <= cycle - FLAG_LAG),
-          "job of a failed sequence started");
+    check(
+        !(flag[seq] && record_affected[serial] >= 0 && record_affected[serial] <= cycle - FLAG_LAG),
+        "job of a failed sequence started");
   endfunction
 
   function automatic void sample_issue();
@@ -372,8 +399,13 @@ module tb_sched_env
     int part_len;
     int first;
     int tokens;
+    if (part_walk.ready && part_query.ready && part_wb.ready && !part_append.ready &&
+        current_serial >= 0 && !part_walk.valid) begin
+      append_stalls++;
+    end
     if (!part_walk.valid) begin
-      check(!part_query.valid && !part_wb.valid, "partition valid on only some channels");
+      check(!part_query.valid && !part_wb.valid && !part_append.valid,
+            "partition valid on only some channels");
       return;
     end
     part = part_walk.part;
@@ -381,6 +413,13 @@ module tb_sched_env
     check(part_walk.ready && part_query.ready && part_wb.ready,
           "partition offered while a sink was not ready");
     check(part == part_query.part && part == part_wb.part, "channels carry different partitions");
+    check(part_append.valid == (part.job.append && part.index == '0),
+          "part_append valid exactly for the first partition of an append job");
+    if (part_append.valid) begin
+      check(part_append.ready, "partition offered to the append path while it was not ready");
+      check(part_append.part == part, "append channel carries a different partition");
+      append_takes++;
+    end
     serial = id_serial[part.job.job];
     check(serial >= 0 && record_accept[serial] >= 0 && record_end[serial] < 0,
           "partition of a job not in flight");
@@ -450,7 +489,8 @@ module tb_sched_env
     check(record_last_retire[serial] < cycle, "job ended in the cycle of a retirement");
     if (job_end.status == ST_DEPENDENCY) begin
       check(record_issued[serial] == 0, "dependency end after a partition was issued");
-      check(flag[seq], "dependency end without a failed append");
+      check(flag[seq] && record_affected[serial] >= 0,
+            "dependency end without a failed append ahead of the job");
     end else if (job_end.status == ST_OK) begin
       if (record_kill[serial] < 0) begin
         check(record_issued[serial] == record_count[serial],
@@ -490,8 +530,9 @@ module tb_sched_env
       if (serial >= 0 && record_accept[serial] >= 0 && record_end[serial] < 0 && record_issued[serial] == 0
           && record_kill[serial] < 0) begin
         seq = int'(record_job[serial].seq);
-        if (flag[seq] && cycle - (flag_set_cycle[seq] > record_accept[serial] ?
-                                  flag_set_cycle[seq] : record_accept[serial]) == END_BOUND) begin
+        if (flag[seq] && record_affected[serial] >= 0 && cycle - (record_affected[serial] >
+            record_accept[serial] ? record_affected[serial] : record_accept[serial]) == END_BOUND)
+        begin
           check(1'b0, "waiting job of a failed sequence did not end");
         end
       end
@@ -523,7 +564,7 @@ module tb_sched_env
     if (!record_job[serial].append) return;
     if (record_issued[serial] == 0) begin
       // the append never started, so it fails with the job
-      set_flag(seq, at);
+      set_flag(seq, at, serial);
       flag_pending[seq]++;
     end else if (record_resolve[serial] < 0) begin
       for (int k = reserve_events.size() - 1; k >= 0; k--) begin
@@ -570,6 +611,7 @@ module tb_sched_env
     part_walk.ready  <= !reset_cycle && rand_percent(ready_percent);
     part_query.ready <= !reset_cycle && rand_percent(ready_percent);
     part_wb.ready    <= !reset_cycle && rand_percent(ready_percent);
+    part_append.ready <= !reset_cycle && rand_percent(append_ready_percent);
 
     retire_walk.valid  <= 1'b0;
     retire_query.valid <= 1'b0;
@@ -659,7 +701,7 @@ module tb_sched_env
       if (record_resolve[serial] < 0) record_resolve[serial] = next;
       append_failed_valid <= 1'b1;
       append_failed_job   <= record_job[serial].job;
-      set_flag(int'(record_job[serial].seq), next);
+      set_flag(int'(record_job[serial].seq), next, serial);
     end
 
     // sequence clears
@@ -674,8 +716,7 @@ module tb_sched_env
     if (id >= 0) begin
       seq_clear_valid <= 1'b1;
       seq_clear_seq   <= SEQ_W'(id);
-      flag[id] = 1'b0;
-      flag_settle[id] = next + SETTLE;
+      clear_flag(id, next);
     end
   endtask
 
@@ -684,7 +725,7 @@ module tb_sched_env
     if (!rst_n) begin
       check(
           !job_in.ready && !part_walk.valid && !part_query.valid && !part_wb.valid
-            && !job_end.valid,
+            && !part_append.valid && !job_end.valid,
           "handshake output active in reset");
       if (!in_reset) reset_model();
       in_reset = 1'b1;
@@ -692,6 +733,12 @@ module tb_sched_env
     end else begin
       if (in_reset) first_cycle_after_reset = cycle;
       in_reset = 1'b0;
+      if ((job_in.valid && job_in.ready) || part_walk.valid || job_end.valid || idle()) begin
+        last_progress = cycle;
+      end else if (cycle - last_progress > PROGRESS_CYCLES) begin
+        $display("%m: no accept, issue or job end for %0d cycles", PROGRESS_CYCLES);
+        $fatal(1, "progress watchdog");
+      end
       sample_accept();
       sample_issue();
       if (fetch_retire_driven) fetch_inflight--;
@@ -831,6 +878,30 @@ module tb_sched_env
         "held jobs started out of order");
   endtask
 
+  task automatic test_append_channel();
+    int appender;
+    int plain_job;
+    int held;
+    int begin_cycle;
+    quiet_knobs();
+    append_ready_percent = 0;
+    add_job(12, 1'b1, 3 * 16, 16, appender);
+    add_job(13, 1'b0, 2 * 16, 16, plain_job);
+    add_job(12, 1'b0, 16, 16, held);
+    wait_cycles(60);
+    check(record_first_issue[appender] < 0, "append job issued while part_append was not ready");
+    check(record_first_issue[plain_job] < 0, "job issued past the stalled first partition");
+    begin_cycle = cycle;
+    append_ready_percent = 100;
+    wait_idle();
+    check(record_first_issue[appender] > begin_cycle, "append job did not issue once ready");
+    check(record_issued[plain_job] == 2 && record_status[plain_job] == ST_OK,
+          "job without append after the stall");
+    check(record_first_issue[held] > record_resolve[appender],
+          "job issued before the append of its sequence was resolved");
+    quiet_knobs();
+  endtask
+
   task automatic test_append_failure();
     int appender;
     int waiting  [2];
@@ -930,6 +1001,61 @@ module tb_sched_env
     wait_cycles(4);
   endtask
 
+  task automatic test_kill_behind_older();
+    int blocker;
+    int older;
+    int appender;
+    int younger;
+    quiet_knobs();
+
+    // older job of the sequence waiting in the start queue
+    retire_min[UNIT_FETCH] = 30;
+    retire_max[UNIT_FETCH] = 40;
+    add_job(1, 1'b0, 40 * 16, 16, blocker);
+    add_job(11, 1'b0, 64, 16, older);
+    add_job(11, 1'b1, 64, 16, appender);
+    add_job(11, 1'b0, 64, 16, younger);
+    while (record_accept[younger] < 0) wait_cycles(1);
+    wait_cycles(20);
+    check(record_first_issue[older] < 0, "older job not waiting when the append is killed");
+    kill_requests.push_back(appender);
+    wait_cycles(KILL_BOUND);
+    check(record_end[appender] >= 0 && record_issued[appender] == 0,
+          "waiting append job not ended at once by a kill");
+    wait_cycles(SETTLE);
+    check(seq_failed[11], "killed append did not set the sequence flag");
+    check(record_end[younger] >= 0 && record_status[younger] == ST_DEPENDENCY,
+          "job behind a killed append did not end with DEPENDENCY");
+    wait_idle();
+    check(record_status[older] == ST_OK && record_issued[older] == record_count[older],
+          "job ahead of a killed append did not run");
+    clear_requests.push_back(11);
+    wait_cycles(4);
+
+    // older append of the sequence parked in the issue stage
+    quiet_knobs();
+    fetch_hold = 1'b1;
+    add_job(1, 1'b0, 4 * 16, 16, blocker);
+    add_job(12, 1'b1, 64, 16, older);
+    add_job(12, 1'b1, 64, 16, appender);
+    add_job(12, 1'b0, 16, 16, younger);
+    wait_cycles(40);
+    check(record_issued[blocker] == 4 && record_issued[older] == 0, "fetch path not full");
+    kill_requests.push_back(appender);
+    wait_cycles(KILL_BOUND);
+    check(record_end[appender] >= 0 && record_issued[appender] == 0,
+          "waiting append job not ended at once by a kill");
+    fetch_hold = 1'b0;
+    wait_idle();
+    check(seq_failed[12], "killed append did not set the sequence flag");
+    check(record_status[older] == ST_OK && record_issued[older] == record_count[older],
+          "parked job ahead of a killed append did not run");
+    check(record_status[younger] == ST_DEPENDENCY && record_issued[younger] == 0,
+          "job behind a killed append did not end with DEPENDENCY");
+    clear_requests.push_back(12);
+    wait_cycles(4);
+  endtask
+
   task automatic test_random(input int jobs);
     noisy_knobs();
     for (int k = 0; k < jobs; k++) add_random_job(6, 50);
@@ -967,6 +1093,11 @@ module tb_sched_env
       if (!record_abandoned[s]) check(record_end[s] >= 0, "job never ended");
     end
     check(fetch_inflight == 0, "fetch path not empty at the end");
+    check(append_takes != 0 && append_stalls != 0, $sformatf(
+          "append channel exercised (%0d taken, %0d cycles stalled on its ready)",
+          append_takes,
+          append_stalls
+          ));
   endtask
 
   initial begin
@@ -978,8 +1109,11 @@ module tb_sched_env
     num_records = 0;
     open_records = 0;
     partitions = 0;
+    append_takes = 0;
+    append_stalls = 0;
     in_reset = 1'b0;
     first_cycle_after_reset = -1;
+    last_progress = 0;
     rst_n = 1'b0;
     job_kill = '0;
     quiet_knobs();
@@ -991,8 +1125,10 @@ module tb_sched_env
     test_back_to_back();
     test_fetch_limit();
     test_hold_and_pass();
+    test_append_channel();
     test_append_failure();
     test_kill();
+    test_kill_behind_older();
     test_random(400);
     test_reset();
     final_checks();

@@ -32,6 +32,7 @@ module tb_walker;
     logic [63:0] pool_base;
     logic [63:0] scale_base;
     int pool_pages;
+    bit append;
   } job_cfg_t;
 
   typedef struct {
@@ -43,7 +44,17 @@ module tb_walker;
     logic [63:0] fault_addr;
     bit killable;
     bit closed;
+    // a bad scale pair is found after its block went out, and later blocks may follow it
+    bit scale_fault;
+    int fault_index;
   } part_info_t;
+
+  typedef struct {
+    bit care;
+    logic [31:0] k_scale;
+    logic [31:0] v_scale;
+    bit bad;
+  } scale_rec_t;
 
   typedef struct {
     logic [JOB_W-1:0] job;
@@ -54,6 +65,7 @@ module tb_walker;
   logic clk;
   bit rst_n;
   bit hold_reset;
+  bit present_now;
   logic [NUM_JOBS-1:0] job_kill;
 
   bza_part_if part_if ();
@@ -108,6 +120,10 @@ module tb_walker;
   // scoreboard state
   part_info_t parts[$];
   block_t expected[$];
+  logic [31:0] expected_k[$];
+  logic [31:0] expected_v[$];
+  scale_rec_t scale_expect[$];
+  int scale_entries;
   int to_issue[$];
   int issued[$];
   err_rec_t expected_err[$];
@@ -117,6 +133,9 @@ module tb_walker;
   int in_flight[NUM_JOBS];
   int waiting[NUM_JOBS];
   bit job_read_line[logic [63:0]];
+  // highest table byte that a job may read, below its appended positions
+  logic [63:0] table_limit[NUM_JOBS];
+  int bypass_records;
   int next_fault_page;
   int passed;
   int failed;
@@ -224,6 +243,8 @@ module tb_walker;
     part_info_t info;
     int first;
     int tokens;
+    int cut;
+    int next_pos;
     first = index * cfg.part_len;
     tokens = (cfg.len - first < cfg.part_len) ? cfg.len - first : cfg.part_len;
     info.part = '0;
@@ -237,6 +258,7 @@ module tb_walker;
     info.part.job.kv_head = HEAD_W'(cfg.kv_head);
     info.part.job.qtok = QTOK_W'(cfg.qtok);
     info.part.job.len = LEN_W'(cfg.len);
+    info.part.job.append = cfg.append;
     info.part.job.table_ptr = cfg.table_ptr;
     info.part.job.query_ptr = 64'hDEAD_0000;
     info.part.job.cfg.part_len = LEN_W'(cfg.part_len);
@@ -251,7 +273,12 @@ module tb_walker;
     info.fault_addr = '0;
     info.killable = killable;
     info.closed = 1'b0;
-    for (int b = first / 16; b <= (first + tokens - 1) / 16; b++) begin
+    info.scale_fault = 1'b0;
+    info.fault_index = -1;
+    cut = cfg.append ? cfg.len - cfg.qtok : cfg.len;
+    table_limit[cfg.job] = (cut == 0) ? 64'd0 : entry_addr(cfg, (cut - 1) / 16) | 64'h3F;
+    next_pos = first;
+    while (next_pos < first + tokens) begin
       block_t record;
       logic [63:0] addr;
       logic [31:0] entry;
@@ -260,7 +287,30 @@ module tb_walker;
       int pos;
       int end_pos;
       int offset_bytes;
-      addr = entry_addr(cfg, b);
+      pos = next_pos;
+      end_pos = (first + tokens < 16 * (pos / 16) + 16) ? first + tokens : 16 * (pos / 16) + 16;
+      if (pos < cut && end_pos > cut) begin
+        end_pos = cut;
+      end
+      next_pos = end_pos;
+      if (pos >= cut) begin
+        record = '0;
+        record.job = JOB_W'(cfg.job);
+        record.fslot = slot;
+        record.pos = POS_W'(pos);
+        record.offset = 4'(pos % 16);
+        record.tokens = 5'(end_pos - pos);
+        record.mask_base = LEN_W'(cfg.len - cfg.qtok);
+        record.qtok = QTOK_W'(cfg.qtok);
+        record.bypass = 1'b1;
+        record.last = end_pos == first + tokens;
+        expected.push_back(record);
+        expected_k.push_back('0);
+        expected_v.push_back('0);
+        info.exp_count++;
+        continue;
+      end
+      addr = entry_addr(cfg, pos / 16);
       if (error_at.exists({addr[63:6], 6'b0})) begin
         info.has_fault = 1'b1;
         info.fault_status = ST_READ_ERROR;
@@ -276,20 +326,24 @@ module tb_walker;
       end
       page = entry + 32'(2 * cfg.kv_head);
       pair = cfg.scale_base + 64'(4 * page);
-      if (error_at.exists(pair)) begin
+      if (!info.has_fault && error_at.exists(pair)) begin
         info.has_fault = 1'b1;
+        info.scale_fault = 1'b1;
+        info.fault_index = info.exp_count;
         info.fault_status = ST_READ_ERROR;
         info.fault_addr = pair;
-        break;
       end
-      if (!valid_scale(read_word(pair)) || !valid_scale(read_word(pair + 4))) begin
+      if (!info.has_fault && (!valid_scale(
+              read_word(pair)
+          ) || !valid_scale(
+              read_word(pair + 4)
+          ))) begin
         info.has_fault = 1'b1;
+        info.scale_fault = 1'b1;
+        info.fault_index = info.exp_count;
         info.fault_status = ST_SCALE_FAULT;
         info.fault_addr = valid_scale(read_word(pair)) ? pair + 4 : pair;
-        break;
       end
-      pos = (first > 16 * b) ? first : 16 * b;
-      end_pos = (first + tokens < 16 * b + 16) ? first + tokens : 16 * b + 16;
       record = '0;
       record.job = JOB_W'(cfg.job);
       record.fslot = slot;
@@ -299,12 +353,12 @@ module tb_walker;
       record.pos = POS_W'(pos);
       record.offset = 4'(pos % 16);
       record.tokens = 5'(end_pos - pos);
-      record.k_scale = read_word(pair);
-      record.v_scale = read_word(pair + 4);
       record.mask_base = LEN_W'(cfg.len - cfg.qtok);
       record.qtok = QTOK_W'(cfg.qtok);
       record.last = end_pos == first + tokens;
       expected.push_back(record);
+      expected_k.push_back(read_word(pair));
+      expected_v.push_back(read_word(pair + 4));
       info.exp_count++;
     end
     if (info.has_fault && !killable) begin
@@ -342,6 +396,7 @@ module tb_walker;
     cfg.pool_base = {20'h12345, 33'($urandom), 11'b0};
     cfg.scale_base = {24'h00ABCD, 34'($urandom) & 34'h3_FF00_0000, 6'b0};
     cfg.pool_pages = POOL_PAGES_DEFAULT;
+    cfg.append = 1'b0;
     return cfg;
   endfunction
 
@@ -383,7 +438,7 @@ module tb_walker;
       end
       if (part_if.valid && !part_if.ready) begin
         part_if.valid <= 1'b1;
-      end else if (to_issue.size() != 0 && $urandom_range(99) < 80) begin
+      end else if (to_issue.size() != 0 && (present_now || $urandom_range(99) < 80)) begin
         part_if.valid <= 1'b1;
         part_if.part  <= parts[to_issue[0]].part;
       end else begin
@@ -433,12 +488,21 @@ module tb_walker;
       check(record.last, "fault record carries last");
       if (info.has_fault && !info.killable) begin
         fault_records[info.fault_status]++;
-        check(record_index == info.exp_count, $sformatf(
-              "fault record at block %0d of partition %0d, expected %0d",
-              record_index,
-              id,
-              info.exp_count
-              ));
+        if (info.scale_fault) begin
+          check(record_index > info.fault_index && record_index < info.exp_count, $sformatf(
+                "closing record at block %0d of partition %0d, bad scale pair at block %0d",
+                record_index,
+                id,
+                info.fault_index
+                ));
+        end else begin
+          check(record_index == info.exp_count, $sformatf(
+                "fault record at block %0d of partition %0d, expected %0d",
+                record_index,
+                id,
+                info.exp_count
+                ));
+        end
       end else begin
         kill_records++;
         check(info.killable && record_index < info.exp_count, $sformatf(
@@ -457,17 +521,58 @@ module tb_walker;
       check(record == want, $sformatf(
             "record %0d of partition %0d: got %p expected %p", record_index, id, record, want));
       line = info.part.job.table_ptr + 64'(record.pos[POS_W-1:4]) * 64'd4;
-      check(job_read_line.exists({record.job, line[63:6]}), $sformatf(
-            "block of job %0d used table line %h without reading it", record.job, line));
+      if (record.bypass) begin
+        bypass_records++;
+      end else begin
+        scale_rec_t entry;
+        entry.care = !info.killable && (!info.scale_fault || record_index <= info.fault_index);
+        entry.k_scale = expected_k[info.exp_first+record_index];
+        entry.v_scale = expected_v[info.exp_first+record_index];
+        entry.bad = info.scale_fault && record_index == info.fault_index;
+        scale_expect.push_back(entry);
+        check(job_read_line.exists({record.job, line[63:6]}), $sformatf(
+              "block of job %0d used table line %h without reading it", record.job, line));
+      end
       record_index++;
       if (record.last) begin
-        check(!info.has_fault || info.killable, "fault expected before the last block");
+        check(!info.has_fault || info.killable || info.scale_fault,
+              "fault expected before the last block");
+        if (info.scale_fault && !info.killable) begin
+          fault_records[info.fault_status]++;
+        end
         parts[id].closed = 1'b1;
         record_part++;
         record_index = 0;
       end
     end
   endtask
+
+  // scale pairs, one per memory record in record order, never ahead of the record
+  always @(posedge clk) begin
+    if (rst_n && block_if.scale_valid) begin
+      scale_rec_t want;
+      scale_entries++;
+      if (scale_expect.size() == 0) begin
+        check(1'b0, "scale pair without a taken memory record");
+      end else begin
+        want = scale_expect.pop_front();
+        if (want.care) begin
+          check(
+              block_if.scale_bad == want.bad && (want.bad ||
+                block_if.k_scale == want.k_scale && block_if.v_scale == want.v_scale),
+              $sformatf(
+              "scale pair %h %h bad %0d, expected %h %h bad %0d",
+              block_if.k_scale,
+              block_if.v_scale,
+              block_if.scale_bad,
+              want.k_scale,
+              want.v_scale,
+              want.bad
+              ));
+        end
+      end
+    end
+  end
 
   // error reports
   always @(posedge clk) begin
@@ -503,6 +608,11 @@ module tb_walker;
     end else begin
       if (table_if.req_valid && table_if.req_ready) begin
         job_read_line[{table_if.req_job, table_if.req_addr[63:6]}] = 1'b1;
+        check(table_if.req_addr <= table_limit[table_if.req_job], $sformatf(
+              "job %0d read table line %h, beyond its last position before L - n",
+              table_if.req_job,
+              table_if.req_addr
+              ));
         check(!table_if.req_narrow && table_if.req_beats_m1 == '0 && !table_if.req_check,
               "a table read is one unchecked 64-byte beat");
       end
@@ -556,6 +666,7 @@ module tb_walker;
     end
     repeat (20) @(posedge clk);
     check(expected_err.size() == 0, "every expected error was reported");
+    check(scale_expect.size() == 0, "every taken memory record got its scale pair");
     check(record_part == issued.size(), "every partition closed");
   endtask
 
@@ -588,6 +699,7 @@ module tb_walker;
     to_issue.delete();
     issued.delete();
     expected_err.delete();
+    scale_expect.delete();
     job_read_line.delete();
     record_part = 0;
     record_index = 0;
@@ -601,11 +713,13 @@ module tb_walker;
     cfg = random_cfg(50, 500);
     build_tables(cfg, FAULT_NONE, 0, 1'b1);
     add_job(cfg, 1'b0);
-    hold_reset = 1'b0;
+    present_now = 1'b1;
+    hold_reset  = 1'b0;
     @(posedge clk);
     @(negedge clk);
     check(rst_n && part_if.valid && part_if.ready,
           "partition taken in the first cycle after reset");
+    present_now = 1'b0;
     wait_idle();
   endtask
 
@@ -639,10 +753,45 @@ module tb_walker;
     wait_idle();
   endtask
 
+  // appended positions: straddling blocks, a page boundary at L - n, partitions of appended
+  // positions only, contexts shorter than n, and kills while they stream
+  task automatic run_bypass();
+    job_cfg_t cfg;
+    int lens[8];
+    int qtoks[8];
+    int part_lens[8];
+    lens = '{1, 4, 21, 32, 333, 4100, 4098, 700};
+    qtoks = '{1, 4, 3, 1, 4, 4, 4, 2};
+    part_lens = '{64, 64, 16, 16, 64, 4096, 4096, 1};
+    for (int k = 0; k < 8; k++) begin
+      cfg = random_cfg(40 + k, 100);
+      cfg.len = lens[k];
+      cfg.qtok = qtoks[k];
+      cfg.part_len = (part_lens[k] == 1) ? 16 * 43 + 2 : part_lens[k];
+      cfg.append = 1'b1;
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      add_job(cfg, 1'b0);
+    end
+    wait_idle();
+    for (int rep = 0; rep < 8; rep++) begin
+      cfg = random_cfg(50 + rep, 100);
+      cfg.len = 16 * $urandom_range(40, 4) + $urandom_range(15);
+      cfg.part_len = 16;
+      cfg.append = 1'b1;
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      add_job(cfg, 1'b1);
+      kill_job = 50 + rep;
+      kill_at  = cycle + longint'($urandom_range(400, 5));
+      wait_idle();
+    end
+    check(bypass_records >= 9, $sformatf("bypass: %0d bypass records", bypass_records));
+  endtask
+
   initial begin
     job_cfg_t cfg;
     void'($urandom(SEED_WALKER_MIXED));
     hold_reset = 1'b1;
+    present_now = 1'b0;
     kill_job = -1;
     kill_clear = 1'b0;
     kill_at = 0;
@@ -661,6 +810,11 @@ module tb_walker;
     seen_record = 1'b0;
     starve_cycles = 0;
     kill_records = 0;
+    bypass_records = 0;
+    scale_entries = 0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      table_limit[j] = '1;
+    end
     hub_outstanding = 16;
     set_memory(50, 167, 80, 10);
     for (int j = 0; j < NUM_JOBS; j++) begin
@@ -696,6 +850,9 @@ module tb_walker;
     // every fault kind
     run_faults();
     $display("tb_walker: faults done, %0d checks", passed);
+
+    run_bypass();
+    $display("tb_walker: bypass done, %0d bypass records", bypass_records);
 
     // a rewritten block table is seen by the next job with the same id and table
     cfg = random_cfg(5, 100);
@@ -769,6 +926,7 @@ module tb_walker;
         bit killable;
         job = 32 + j;
         cfg = random_cfg(job, 2500);
+        cfg.append = $urandom_range(99) < 50;
         killable = $urandom_range(99) < 20;
         fault = (killable || $urandom_range(99) < 60) ? FAULT_NONE :
             fault_e'($urandom_range(FAULT_SCALE_READ, FAULT_INVALID));
