@@ -877,6 +877,21 @@ module tb_compute;
   // verilator lint_on MULTIDRIVENPROC
   // verilator lint_on BLKSEQ
 
+  // progress watchdog
+  localparam int unsigned STALL_LIMIT = 10000;
+
+  logic progress;
+  int unsigned stall_cycles = 0;
+
+  assign progress = kv.tok_valid || query.commit || drain.free;
+
+  always @(posedge clk) begin
+    if (!rst_n || progress) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    if (stall_cycles >= STALL_LIMIT)
+      $fatal(1, "tb_compute: no progress for %0d cycles", STALL_LIMIT);
+  end
+
   // run
   initial begin
     string seed_name;

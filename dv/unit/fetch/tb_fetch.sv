@@ -72,6 +72,27 @@ module tb_fetch;
     );
   end
 
+  // progress watchdog
+  localparam int unsigned STALL_LIMIT = 10000;
+
+  logic [NUM_PORTS-1:0] r_beat;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_beat
+    assign r_beat[p] = axi_if[p].rvalid && axi_if[p].rready;
+  end
+
+  logic progress;
+  int unsigned stall_cycles = 0;
+
+  assign progress = kv_if.tok_valid || retire_if.valid || (err_if.valid && err_if.ready)
+      || r_beat != '0;
+
+  always @(posedge clk) begin
+    if (!rst_n || progress) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    if (stall_cycles >= STALL_LIMIT) $fatal(1, "tb_fetch: no progress for %0d cycles", STALL_LIMIT);
+  end
+
   // metadata requesters
   int unsigned meta_target;
   int unsigned meta_valid_pct;

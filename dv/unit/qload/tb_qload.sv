@@ -221,6 +221,22 @@ module tb_qload #(
     end
   end
 
+  // progress watchdog
+  localparam int unsigned STALL_LIMIT = 10000;
+
+  logic progress;
+  int unsigned stall_cycles = 0;
+
+  assign progress = (part_if.valid && part_if.ready)
+      || (query_rd_if.rsp_valid && query_rd_if.rsp_ready) || query_if.commit || retire_if.valid
+      || (err_if.valid && err_if.ready);
+
+  always @(posedge clk) begin
+    if (!rst_n || progress) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    if (stall_cycles >= STALL_LIMIT) $fatal(1, "tb_qload: no progress for %0d cycles", STALL_LIMIT);
+  end
+
   // reset, released so that a partition can be presented in its first cycle
   always @(posedge clk) begin
     rst_n <= !hold_reset;

@@ -704,6 +704,20 @@ module tb_sched_env
 
   always @(posedge clk) clock_model();
 
+  // progress watchdog
+  localparam int unsigned STALL_LIMIT = 10000;
+
+  logic progress;
+  int unsigned stall_cycles = 0;
+
+  assign progress = (job_in.valid && job_in.ready) || part_walk.valid || job_end.valid || done;
+
+  always @(posedge clk) begin
+    if (!rst_n || progress) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    if (stall_cycles >= STALL_LIMIT) $fatal(1, "%m: no progress for %0d cycles", STALL_LIMIT);
+  end
+
   // test sequences
   task automatic test_partition_arithmetic();
     int serial;

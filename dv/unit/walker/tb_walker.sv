@@ -359,6 +359,23 @@ module tb_walker;
     end
   end
 
+  // progress watchdog
+  localparam int unsigned STALL_LIMIT = 10000;
+
+  logic progress;
+  int unsigned stall_cycles = 0;
+
+  assign progress = (part_if.valid && part_if.ready) || (block_if.valid && block_if.ready)
+      || (table_if.rsp_valid && table_if.rsp_ready) || (scale_if.rsp_valid && scale_if.rsp_ready)
+      || retire_if.valid || (err_if.valid && err_if.ready);
+
+  always @(posedge clk) begin
+    if (!rst_n || progress) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    if (stall_cycles >= STALL_LIMIT)
+      $fatal(1, "tb_walker: no progress for %0d cycles", STALL_LIMIT);
+  end
+
   // reset, released so that a partition can be presented in its first cycle
   always @(posedge clk) begin
     rst_n <= !hold_reset;

@@ -598,6 +598,23 @@ module tb_wb;
     r_beat = 0;
   endtask
 
+  // progress watchdog
+  localparam int unsigned STALL_LIMIT = 10000;
+
+  logic progress;
+  int unsigned stall_cycles = 0;
+
+  assign progress = (part_if.valid && part_if.ready) || drain_if.free
+      || (wr_if.wvalid && wr_if.wready) || (wr_if.bvalid && wr_if.bready)
+      || (scratch_if.rsp_valid && scratch_if.rsp_ready) || retire_if.valid
+      || (err_if.valid && err_if.ready);
+
+  always @(posedge clk) begin
+    if (!rst_n || progress) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    if (stall_cycles >= STALL_LIMIT) $fatal(1, "tb_wb: no progress for %0d cycles", STALL_LIMIT);
+  end
+
   initial begin
     void'($urandom(SEED_WB));
 

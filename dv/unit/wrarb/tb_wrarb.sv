@@ -35,6 +35,21 @@ module tb_wrarb;
       .axi(mem_if)
   );
 
+  // progress watchdog
+  localparam int unsigned STALL_LIMIT = 10000;
+
+  logic progress;
+  int unsigned stall_cycles = 0;
+
+  assign progress = (mem_if.awvalid && mem_if.awready) || (mem_if.wvalid && mem_if.wready)
+      || (mem_if.bvalid && mem_if.bready);
+
+  always @(posedge clk) begin
+    if (!rst_n || progress) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    if (stall_cycles >= STALL_LIMIT) $fatal(1, "tb_wrarb: no progress for %0d cycles", STALL_LIMIT);
+  end
+
   // true with odds of n to 1, or 1 to n
   function automatic bit often(input int unsigned n);
     return $urandom_range(n) != 0;
