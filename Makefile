@@ -3,24 +3,35 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 PYTHON ?= python3
-VFLAGS_COMMON := --timing --assert -Wall -Wno-fatal -O2 -j $(JOBS) --x-assign unique --x-initial unique
+VFLAGS_COMMON := --timing --assert -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique
 UNITS := $(notdir $(wildcard dv/unit/*))
 SHIPPED_ROWS := 32 8
+RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 
-.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf clean $(addprefix unit-,$(UNITS))
+# mutants of the units named in MUTANT_UNITS, or of every unit
+MUTANT_IDS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" 'NR > 1 && (units == "" || index(" " units " ", " " $$2 " ")) { print $$1 }' dv/mutants/mutants.tsv)
+
+# C++ optimisation of the unit models, passed to the makefile that Verilator writes. -O1
+# compiles in about half the time of Verilator's default -Os, and the benches run no slower.
+UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf clean \
+  $(addprefix lint-rows,$(SHIPPED_ROWS)) $(addprefix unit-,$(UNITS)) $(addprefix mutant-,$(MUTANT_IDS))
 
 all: ci
 
-ci: lint elab test
+# one job pool for the whole test command, long chains first
+ci:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target elab tb-test mutants unit lint model-test numerics
 
 # lint: every shipped build through Verilator and slang
-lint:
-	@set -e; for rows in $(SHIPPED_ROWS); do \
-	  echo "lint: verilator ROWS=$$rows"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/bza.f -f rtl/bza_chk.f --top-module bza_top -GROWS=$$rows; \
-	  echo "lint: slang ROWS=$$rows"; \
-	  slang -q -f rtl/bza.f -f rtl/bza_chk.f --top bza_top -G ROWS=$$rows; \
-	done
+lint: $(addprefix lint-rows,$(SHIPPED_ROWS))
+
+$(addprefix lint-rows,$(SHIPPED_ROWS)): lint-rows%:
+	@echo "lint: verilator ROWS=$*"
+	@$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/bza.f -f rtl/bza_chk.f --top-module bza_top -GROWS=$*
+	@echo "lint: slang ROWS=$*"
+	@slang -q -f rtl/bza.f -f rtl/bza_chk.f --top bza_top -G ROWS=$*
 
 # elab: no latch, combinational loop, undriven or multiply driven net
 # The check pass grows faster than linearly with the array, and did not finish in
@@ -34,33 +45,49 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # unit testbenches: dv/unit/NAME/files.f lists the sources, tb_NAME is the top
+# Verilator only writes the C++ here, and the compile runs in a sub-make that takes its jobs
+# from the caller's pool.
 define unit_rule
-unit-$(1):
-	@mkdir -p $(BUILD)/unit/$(1)
-	@$(VERILATOR) --binary $(VFLAGS_COMMON) rtl/lint.vlt -Mdir $(BUILD)/unit/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o tb_$(1) > $(BUILD)/unit/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/unit/$(1)/build.log; exit 1; }
+$(BUILD)/unit/$(1)/tb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
+	@mkdir -p $$(@D)
+	@$(VERILATOR) --cc --exe --main $(VFLAGS_COMMON) rtl/lint.vlt -Mdir $$(@D) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o tb_$(1) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $$(@D) -f Vtb_$(1).mk $(UNIT_OPT) >> $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+
+unit-$(1): $(BUILD)/unit/$(1)/tb_$(1)
 	$(BUILD)/unit/$(1)/tb_$(1) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 unit: $(addprefix unit-,$(UNITS))
 
+# The harness runs its own test processes outside the job pool, so it gets half the pool.
+TB_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+TB_ARGS := TB_BUILD=$(BUILD)/tb TB_JOBS=$(TB_JOBS)
+MODEL_ARGS := MODEL_BUILD=$(BUILD)/model_tb NUMERICS_BUILD=$(BUILD)/numerics
+
 tb-test:
-	$(MAKE) -f dv/tb/tb.mk test
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) test
 
 model-test:
-	$(MAKE) -f dv/model/model.mk test
+	@$(MAKE) --no-print-directory -f dv/model/model.mk $(MODEL_ARGS) test
 
 numerics:
-	$(MAKE) -f dv/model/model.mk numerics
+	@$(MAKE) --no-print-directory -f dv/model/model.mk $(MODEL_ARGS) numerics
 
-test: unit model-test numerics tb-test mutants
+test: tb-test mutants unit model-test numerics
 
-# one-line faults of dv/mutants/mutants.tsv, each run against its unit testbench
+# one-line faults of dv/mutants/mutants.tsv, each run against its unit testbench in a copy
+# of the committed tree
 mutants:
-	dv/mutants/run.sh
+	@dv/mutants/run.sh prepare
+	@$(MAKE) --no-print-directory $(addprefix mutant-,$(MUTANT_IDS))
+	@dv/mutants/run.sh report $(MUTANT_IDS)
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+	+@dv/mutants/run.sh one $*
 
 perf:
-	$(MAKE) -f dv/tb/tb.mk tb-perf
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) tb-perf
 
 # ordering models, outside CI
 model:

@@ -25,15 +25,25 @@ $(MODEL_BUILD)/numerics_driver: dv/model/numerics_driver.cpp $(MODEL_LIB_SRCS) $
 model-selftest: $(MODEL_BUILD)/test_model
 	$(MODEL_BUILD)/test_model
 
-model-numerics: $(MODEL_BUILD)/numerics_driver
+# the checks of the written sets are independent, so a parallel make runs them side by side
+NUMERICS_AGAINST := $(NUMERICS_SETS:%=numerics-%-against-split)
+NUMERICS_SPLIT := $(NUMERICS_SETS:%=numerics-%-split)
+
+.PHONY: numerics-data numerics-tables $(NUMERICS_AGAINST) $(NUMERICS_SPLIT)
+
+numerics-data: $(MODEL_BUILD)/numerics_driver
 	$(MODEL_BUILD)/numerics_driver $(NUMERICS_BUILD)
+
+numerics-tables: numerics-data
 	$(PYTHON) dv/numerics/check_numerics.py --tables $(NUMERICS_BUILD)/tables
-	@set -e; for set in $(NUMERICS_SETS); do \
-	  echo "$(PYTHON) dv/numerics/check_numerics.py $(NUMERICS_BUILD)/$$set/unsplit --split $(NUMERICS_BUILD)/$$set/split"; \
-	  $(PYTHON) dv/numerics/check_numerics.py $(NUMERICS_BUILD)/$$set/unsplit --split $(NUMERICS_BUILD)/$$set/split; \
-	  echo "$(PYTHON) dv/numerics/check_numerics.py $(NUMERICS_BUILD)/$$set/split"; \
-	  $(PYTHON) dv/numerics/check_numerics.py $(NUMERICS_BUILD)/$$set/split; \
-	done
+
+$(NUMERICS_AGAINST): numerics-%-against-split: numerics-data
+	$(PYTHON) dv/numerics/check_numerics.py $(NUMERICS_BUILD)/$*/unsplit --split $(NUMERICS_BUILD)/$*/split
+
+$(NUMERICS_SPLIT): numerics-%-split: numerics-data
+	$(PYTHON) dv/numerics/check_numerics.py $(NUMERICS_BUILD)/$*/split
+
+model-numerics: numerics-tables $(NUMERICS_AGAINST) $(NUMERICS_SPLIT)
 
 model-clean:
 	rm -rf $(MODEL_BUILD) $(NUMERICS_BUILD)

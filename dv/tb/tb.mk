@@ -15,9 +15,13 @@ TB_DEPS += $(wildcard dv/model/*.h) $(TB_MODEL_SRCS)
 
 TB_RTL_ARGS := -f $(TB_RTL_F) -f rtl/bza_chk.f
 
-TB_VFLAGS := --cc --exe --build --timing --assert -Wall -Wno-fatal --unroll-count 4 \
-  --x-assign unique --x-initial unique --trace-fst -O2 -j $(TB_JOBS) --top-module bza_top \
-  -CFLAGS -O2 -CFLAGS -I$(abspath dv/tb)
+TB_VFLAGS := --cc --exe --timing --assert -Wall -Wno-fatal --unroll-count 4 \
+  --x-assign unique --x-initial unique --trace-fst -O2 --top-module bza_top \
+  -CFLAGS -I$(abspath dv/tb)
+
+# C++ optimisation of the model, passed to the makefile that Verilator writes. At -O1 the
+# compile takes a fifth of the -O2 time and the tests run about a tenth slower.
+TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 TB_BIN32 := $(TB_BUILD)/rows32/Vbza_top
 TB_BIN8 := $(TB_BUILD)/rows8/Vbza_top
@@ -31,6 +35,8 @@ $(TB_BUILD)/rows%/Vbza_top: $(TB_DEPS)
 	@$(VERILATOR) $(TB_VFLAGS) -GROWS=$* -CFLAGS -DBZA_ROWS=$* -Mdir $(@D) -o Vbza_top \
 	  $(TB_RTL_ARGS) $(TB_SVA) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) $(TB_MODEL_FLAGS) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(@D) -f Vbza_top.mk $(TB_OPT) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
 
 tb-build: $(TB_BIN32) $(TB_BIN8)
 
