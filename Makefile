@@ -78,6 +78,8 @@ test: tb-test mutants unit model-test numerics
 
 # one-line faults of dv/mutants/mutants.tsv, each run against its unit testbench in a copy
 # of the committed tree
+export MUTANT_WORK ?= $(abspath $(BUILD)/mutants)
+
 mutants:
 	@dv/mutants/run.sh prepare
 	@$(MAKE) --no-print-directory $(addprefix mutant-,$(MUTANT_IDS))

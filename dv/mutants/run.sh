@@ -54,7 +54,7 @@ run_one() {
       status=survived
     fi
   fi
-  echo -e "$id\t$status\t$test" | tee "$work/$id.result"
+  echo -e "$id\t$status\t$test" > "$work/$id.result"
   rm -rf "$copy/build"
 }
 
