@@ -33,13 +33,18 @@ run_one() {
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     status=gone
   else
-    # a time-out is a failure of the run, never a kill; the bench watchdogs end a hang first
-    (cd "$copy" && timeout "$limit" make -s "$test" BUILD=build > run.log 2>&1)
-    local code=$?
-    if [ "$code" -eq 124 ]; then
-      status=timeout
-    elif [ ! -x "$copy/build/unit/$unit/tb_$unit" ]; then
+    # The build waits for jobs of the shared pool, so only the bench run is timed. A time-out
+    # is a failure of the run, never a kill, and the bench watchdogs end a hang long before it.
+    local binary=build/unit/$unit/tb_$unit code=0
+    (cd "$copy" && make -s "$binary" BUILD=build > build.log 2>&1)
+    if [ -x "$copy/$binary" ]; then
+      (cd "$copy" && timeout "$limit" make -s "$test" BUILD=build > run.log 2>&1)
+      code=$?
+    fi
+    if [ ! -x "$copy/$binary" ]; then
       status=build-error
+    elif [ "$code" -eq 124 ]; then
+      status=timeout
     elif [ "$code" -ne 0 ]; then
       status=killed
     elif [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
