@@ -98,17 +98,32 @@ path is not built, so those jobs read every position from memory.
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab` and `make test`.
-It needs Verilator 5, slang, Yosys with `read_slang`, g++ and Python 3 with NumPy
-and ml-dtypes. `.ci/run` installs what is missing and runs it.
+It needs Verilator 5, slang, Yosys with `read_slang`, eqy, g++ and Python 3 with
+NumPy and ml-dtypes. `.ci/run` installs what is missing and runs it.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (ROWS 32 and 8) |
-| `make elab` | Yosys elaboration of the ROWS=8 build checked for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys elaboration of the design at ROWS=2 checked for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, reference-model self-tests, numerics check, top-level tests, mutants |
 | `make perf` | throughput runs (outside CI) |
 | `make model` | Murphi models of the append ordering (needs rumur, outside CI) |
 | `make timing-lane`, `timing-softmax`, `timing-score` | unit synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
+
+`make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
+default. The Verilator models are compiled at `-O1` by sub-makes that draw on the
+same pool, and every mutant is one job of it. The top-level harness starts its test
+processes outside the pool, so it runs half as many tests at once as the pool has
+jobs. Each unit testbench stops with an error when the unit shows no progress (a
+handshake, response or retirement) for 10,000 cycles. A mutant run that reaches the
+900-second limit of the mutant script counts as a failure, not as a kill.
+
+`make ci` has not been timed to the end with this job pool. In one clean run on the
+8-core machine, while other builds kept its load average between 17 and 30, lint,
+elaboration, the reference-model tests and the numerics check had passed after 25
+minutes and the unit testbenches after 31 minutes. The two top-level models were
+built after 17 and 26 minutes, and the top-level tests gave the same results as
+before. The run was stopped after 50 minutes, with 22 of the 30 mutants run.
 
 ## Known issues
 
@@ -130,12 +145,10 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   attention, but are not yet written as cases for the NumPy script.
 - Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
   set up yet.
-- Mutant M27 (a loop bound one past the last row in the softmax rows) survives
-  simulation and is waived. eqy found a difference in Yosys' model of it that was
-  not investigated.
-- `make ci` takes about 31 minutes on 8 cores (`.ci/run` on a clean clone), past
-  its ten-minute aim, mainly in the unit and top-level Verilator builds, Yosys
-  elaboration and the mutants.
+- The time of `make ci` with the shared job pool has not been measured on an
+  unloaded machine or on two cores, and may still exceed the ten-minute aim. The
+  longest builds are the top-level models and the front-end unit testbench (about
+  25 MB of C++), which is built once more for each of its four mutants.
 - The partition combiner assumes that a started job's partitions reach it back to
   back, which the scheduler guarantees, and the write-back unit retires partitions
   in order, so a long combine delays later retirements.
