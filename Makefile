@@ -7,7 +7,7 @@ VFLAGS_COMMON := --timing --assert -Wall -Wno-fatal -O2 -j $(JOBS) --x-assign un
 UNITS := $(notdir $(wildcard dv/unit/*))
 SHIPPED_ROWS := 32 8
 
-.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf clean $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf synth clean $(addprefix unit-,$(UNITS))
 
 all: ci
 
@@ -101,3 +101,23 @@ timing-%:
 	  ODB=$(BUILD)/timing/$*/results/asap7/$(TIMING_$*_TOP)/base/1_synth.odb \
 	  SDC=syn/unit.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1
 	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log
+
+# whole design through the stock flow's synthesis, timed at the slow corner before placement
+SYNTH_ROWS ?= 32
+SYNTH_DIR = $(BUILD)/synth/rows$(SYNTH_ROWS)
+SYNTH_FILES = $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza.f)
+
+synth:
+	@command -v openroad >/dev/null || { echo "synth: openroad is not installed"; exit 1; }
+	@test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth: bza_top ROWS=$(SYNTH_ROWS)"
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top_config.mk \
+	  WORK_HOME=$(CURDIR)/$(SYNTH_DIR) PROJECT_ROOT=$(CURDIR) TOP_ROWS=$(SYNTH_ROWS) \
+	  TOP_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" synth \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
+	  ODB=$(SYNTH_DIR)/results/asap7/bza_top/base/1_synth.odb SDC=syn/top.sdc \
+	  openroad -exit -no_init syn/synth_report.tcl 2>&1 | tee $(SYNTH_DIR)/report.log; \
+	  exit $${PIPESTATUS[0]}

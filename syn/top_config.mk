@@ -1,0 +1,26 @@
+export DESIGN_NAME = bza_top
+export DESIGN_NICKNAME = bza_top
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(TOP_FILES)
+export VERILOG_TOP_PARAMS = ROWS $(TOP_ROWS)
+export SDC_FILE = $(PROJECT_ROOT)/syn/top.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000
+export ADDER_MAP_FILE :=
+
+# RAM wrappers tile arrays over 4096 bits with this macro
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
