@@ -102,22 +102,36 @@ timing-%:
 	  SDC=syn/unit.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1
 	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log
 
-# whole design through the stock flow's synthesis, timed at the slow corner before placement
-SYNTH_ROWS ?= 32
-SYNTH_DIR = $(BUILD)/synth/rows$(SYNTH_ROWS)
+# synthesis with the stock flow, timed at the slow corner before placement: the top at
+# SYNTH_ROWS rows, and the units whose size follows ROWS on their own at full size
+SYNTH_ROWS ?= 2
+SYNTH_BUILDS ?= top qload score softmax pv wb
+SYNTH_top_TOP := bza_top
+SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
+SYNTH_qload_TOP := bza_qload
+SYNTH_score_TOP := bza_score
+SYNTH_softmax_TOP := bza_softmax
+SYNTH_pv_TOP := bza_pv
+SYNTH_wb_TOP := bza_wb
 SYNTH_FILES = $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza.f)
 
 synth:
+	@status=0; for build in $(SYNTH_BUILDS); do \
+	  $(MAKE) --no-print-directory synth-$$build || status=1; \
+	done; exit $$status
+
+synth-%:
 	@command -v openroad >/dev/null || { echo "synth: openroad is not installed"; exit 1; }
 	@test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)
-	@echo "synth: bza_top ROWS=$(SYNTH_ROWS)"
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top_config.mk \
-	  WORK_HOME=$(CURDIR)/$(SYNTH_DIR) PROJECT_ROOT=$(CURDIR) TOP_ROWS=$(SYNTH_ROWS) \
-	  TOP_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" synth \
-	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
-	LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	@mkdir -p $(BUILD)/synth/$*
+	@echo "synth: $(SYNTH_$*_TOP) $(SYNTH_$*_PARAMS)"
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top_config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/synth/$* PROJECT_ROOT=$(CURDIR) \
+	  SYNTH_TOP=$(SYNTH_$*_TOP) SYNTH_NAME=$* SYNTH_PARAMS="$(SYNTH_$*_PARAMS)" \
+	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" synth \
+	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
+	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
-	  ODB=$(SYNTH_DIR)/results/asap7/bza_top/base/1_synth.odb SDC=syn/top.sdc \
-	  openroad -exit -no_init syn/synth_report.tcl 2>&1 | tee $(SYNTH_DIR)/report.log; \
-	  exit $${PIPESTATUS[0]}
+	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc \
+	  openroad -exit -no_init syn/synth_report.tcl > $(BUILD)/synth/$*/report.log 2>&1; \
+	  status=$$?; sed -n '/^unit /,$$p' $(BUILD)/synth/$*/report.log; exit $$status

@@ -13,60 +13,61 @@ set_false_path -from [get_ports rst_n]
 # cells, area and macros per unit
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
-set units {}
 foreach inst [$block getInsts] {
   set path [split [$inst getName] /]
   set unit [expr {[llength $path] > 1 ? [lindex $path 0] : "(top)"}]
   set master [$inst getMaster]
-  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
-  dict update units $unit record {
-    dict incr record cells
-    dict set record area [expr {[dict getdef $record area 0.0] + $area}]
-    dict incr record macros [expr {[$master isBlock] ? 1 : 0}]
+  if {![info exists cells($unit)]} {
+    set cells($unit) 0
+    set area($unit) 0.0
+    set macros($unit) 0
+  }
+  incr cells($unit)
+  set area($unit) [expr {$area($unit) + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros($unit)
   }
 }
 puts [format "%-24s %10s %14s %7s" unit cells "area (um2)" macros]
 set total_cells 0
 set total_area 0.0
 set total_macros 0
-foreach unit [lsort [dict keys $units]] {
-  set record [dict get $units $unit]
-  puts [format "%-24s %10d %14.1f %7d" $unit [dict get $record cells] \
-    [dict get $record area] [dict get $record macros]]
-  incr total_cells [dict get $record cells]
-  set total_area [expr {$total_area + [dict get $record area]}]
-  incr total_macros [dict get $record macros]
+foreach unit [lsort [array names cells]] {
+  puts [format "%-24s %10d %14.1f %7d" $unit $cells($unit) $area($unit) $macros($unit)]
+  incr total_cells $cells($unit)
+  set total_area [expr {$total_area + $area($unit)}]
+  incr total_macros $macros($unit)
 }
 puts [format "%-24s %10d %14.1f %7d" total $total_cells $total_area $total_macros]
 
 # worst paths
-report_checks -path_delay max -format full -fields {fanout} -digits 1 -group_path_count 3
+report_checks -path_delay max -format full -fields {fanout} -digits 1
+report_checks -path_delay max -format summary -digits 1 -group_path_count 10
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
 # failing endpoints per unit
-set failing {}
 foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
                     -endpoint_path_count 1 -slack_max 0] {
   set endpoint [get_full_name [get_property $path_end endpoint]]
   set unit [lindex [split $endpoint /] 0]
   set slack [get_property $path_end slack]
-  dict update failing $unit record {
-    dict incr record count
-    if {![dict exists $record slack] || $slack < [dict get $record slack]} {
-      dict set record slack $slack
-      dict set record endpoint $endpoint
-      dict set record start [get_full_name [get_property $path_end startpoint]]
-    }
+  if {![info exists failing($unit)]} {
+    set failing($unit) 0
+    set worst($unit) $slack
+    set worst_path($unit) ""
+  }
+  incr failing($unit)
+  if {$slack <= $worst($unit)} {
+    set worst($unit) $slack
+    set worst_path($unit) "[get_full_name [get_property $path_end startpoint]] to $endpoint"
   }
 }
-foreach unit [lsort [dict keys $failing]] {
-  set record [dict get $failing $unit]
-  puts [format "failing %-16s %6d endpoints, worst %.1f ps from %s to %s" $unit \
-    [dict get $record count] [dict get $record slack] [dict get $record start] \
-    [dict get $record endpoint]]
+foreach unit [lsort [array names failing]] {
+  puts [format "failing %-16s %7d endpoints, worst %.1f ps, %s" $unit $failing($unit) \
+    $worst($unit) $worst_path($unit)]
 }
-if {[dict size $failing] > 0} {
+if {[array size failing] > 0} {
   puts "synth: negative slack on data pins"
   exit 1
 }

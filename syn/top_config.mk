@@ -1,18 +1,20 @@
-export DESIGN_NAME = bza_top
-export DESIGN_NICKNAME = bza_top
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_NAME)
 export PLATFORM = asap7
 
-export VERILOG_FILES = $(TOP_FILES)
-export VERILOG_TOP_PARAMS = ROWS $(TOP_ROWS)
+export VERILOG_FILES = $(SYNTH_FILES)
+export VERILOG_TOP_PARAMS = $(SYNTH_PARAMS)
 export SDC_FILE = $(PROJECT_ROOT)/syn/top.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_SLANG_ARGS = --unroll-limit 1000000
 export ADDER_MAP_FILE :=
 
-# RAM wrappers tile arrays over 4096 bits with this macro
+# RAMs over 4096 bits are fakeregfile tiles behind the wrapper; the front end still
+# infers memories from the register arrays of the datapath, which become flops
+export SYNTH_MEMORY_MAX_BITS = 1048576
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
