@@ -103,15 +103,15 @@ timing-%:
 	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log
 
 # synthesis with the stock flow, timed at the slow corner before placement: the top at
-# SYNTH_ROWS rows, and the units whose size follows ROWS on their own at full size
+# SYNTH_ROWS rows, and the units whose size follows ROWS on their own at 32 rows.
+# The score and PV arrays at 32 rows are too large for Yosys in practical time,
+# so they are only taken at SYNTH_ROWS inside the top.
 SYNTH_ROWS ?= 2
-SYNTH_BUILDS ?= top qload score softmax pv wb
+SYNTH_BUILDS ?= top qload softmax wb
 SYNTH_top_TOP := bza_top
 SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
 SYNTH_qload_TOP := bza_qload
-SYNTH_score_TOP := bza_score
 SYNTH_softmax_TOP := bza_softmax
-SYNTH_pv_TOP := bza_pv
 SYNTH_wb_TOP := bza_wb
 SYNTH_FILES = $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza.f)
 

@@ -10,6 +10,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+# the speed script's SOP balancing did not finish one 32-lane multiplier in 20 minutes
+export ABC_AREA = 1
 export ADDER_MAP_FILE :=
 
 # RAMs over 4096 bits are fakeregfile tiles behind the wrapper; the front end still
