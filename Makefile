@@ -15,7 +15,7 @@ MUTANT_IDS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" 'NR > 1 && (units ==
 # compiles in about half the time of Verilator's default -Os, and the benches run no slower.
 UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf clean \
+.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf synth formal clean \
   $(addprefix lint-rows,$(SHIPPED_ROWS)) $(addprefix unit-,$(UNITS)) $(addprefix mutant-,$(MUTANT_IDS))
 
 all: ci
@@ -148,3 +148,37 @@ timing-%:
 	  ODB=$(BUILD)/timing/$*/results/asap7/$(TIMING_$*_TOP)/base/1_synth.odb \
 	  SDC=syn/unit.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1
 	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log
+
+# synthesis with the stock flow, timed at the slow corner before placement: the top at
+# SYNTH_ROWS rows, and the units whose size follows ROWS on their own at 32 rows.
+# The score and PV arrays at 32 rows are too large for Yosys in practical time,
+# so they are only taken at SYNTH_ROWS inside the top.
+SYNTH_ROWS ?= 2
+SYNTH_BUILDS ?= top qload softmax wb
+SYNTH_top_TOP := bza_top
+SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
+SYNTH_qload_TOP := bza_qload
+SYNTH_softmax_TOP := bza_softmax
+SYNTH_wb_TOP := bza_wb
+SYNTH_FILES = $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza.f)
+
+synth:
+	@status=0; for build in $(SYNTH_BUILDS); do \
+	  $(MAKE) --no-print-directory synth-$$build || status=1; \
+	done; exit $$status
+
+synth-%:
+	@command -v openroad >/dev/null || { echo "synth: openroad is not installed"; exit 1; }
+	@test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
+	@mkdir -p $(BUILD)/synth/$*
+	@echo "synth: $(SYNTH_$*_TOP) $(SYNTH_$*_PARAMS)"
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top_config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/synth/$* PROJECT_ROOT=$(CURDIR) \
+	  SYNTH_TOP=$(SYNTH_$*_TOP) SYNTH_NAME=$* SYNTH_PARAMS="$(SYNTH_$*_PARAMS)" \
+	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" synth \
+	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
+	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
+	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc \
+	  openroad -exit -no_init syn/synth_report.tcl > $(BUILD)/synth/$*/report.log 2>&1; \
+	  status=$$?; sed -n '/^unit /,$$p' $(BUILD)/synth/$*/report.log; exit $$status

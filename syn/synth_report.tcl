@@ -1,0 +1,74 @@
+foreach lib [glob $::env(LIB_DIR)/*_RVT_SS_nldm*.lib*] {
+  read_liberty $lib
+}
+foreach lib $::env(MACRO_LIBS) {
+  read_liberty $lib
+}
+read_db $::env(ODB)
+read_sdc $::env(SDC)
+
+# rst_n is one unbuffered net until placement, so only data pins are timed here
+set_false_path -from [get_ports rst_n]
+
+# cells, area and macros per unit
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set path [split [$inst getName] /]
+  set unit [expr {[llength $path] > 1 ? [lindex $path 0] : "(top)"}]
+  set master [$inst getMaster]
+  if {![info exists cells($unit)]} {
+    set cells($unit) 0
+    set area($unit) 0.0
+    set macros($unit) 0
+  }
+  incr cells($unit)
+  set area($unit) [expr {$area($unit) + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros($unit)
+  }
+}
+puts [format "%-24s %10s %14s %7s" unit cells "area (um2)" macros]
+set total_cells 0
+set total_area 0.0
+set total_macros 0
+foreach unit [lsort [array names cells]] {
+  puts [format "%-24s %10d %14.1f %7d" $unit $cells($unit) $area($unit) $macros($unit)]
+  incr total_cells $cells($unit)
+  set total_area [expr {$total_area + $area($unit)}]
+  incr total_macros $macros($unit)
+}
+puts [format "%-24s %10d %14.1f %7d" total $total_cells $total_area $total_macros]
+
+# worst paths
+report_checks -path_delay max -format full -fields {fanout} -digits 1
+report_checks -path_delay max -format summary -digits 1 -group_path_count 10
+report_worst_slack -max -digits 1
+report_tns -digits 1
+
+# failing endpoints per unit
+foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
+                    -endpoint_path_count 1 -slack_max 0] {
+  set endpoint [get_full_name [get_property $path_end endpoint]]
+  set unit [lindex [split $endpoint /] 0]
+  set slack [get_property $path_end slack]
+  if {![info exists failing($unit)]} {
+    set failing($unit) 0
+    set worst($unit) $slack
+    set worst_path($unit) ""
+  }
+  incr failing($unit)
+  if {$slack <= $worst($unit)} {
+    set worst($unit) $slack
+    set worst_path($unit) "[get_full_name [get_property $path_end startpoint]] to $endpoint"
+  }
+}
+foreach unit [lsort [array names failing]] {
+  puts [format "failing %-16s %7d endpoints, worst %.1f ps, %s" $unit $failing($unit) \
+    $worst($unit) $worst_path($unit)]
+}
+if {[array size failing] > 0} {
+  puts "synth: negative slack on data pins"
+  exit 1
+}
+puts "synth: timing met on data pins"

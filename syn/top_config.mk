@@ -1,0 +1,30 @@
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_NAME)
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(SYNTH_FILES)
+export VERILOG_TOP_PARAMS = $(SYNTH_PARAMS)
+export SDC_FILE = $(PROJECT_ROOT)/syn/top.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --allow-toplevel-iface-ports
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+# the speed script's SOP balancing did not finish one 32-lane multiplier in 20 minutes
+export ABC_AREA = 1
+export ADDER_MAP_FILE :=
+
+# RAMs over 4096 bits are fakeregfile tiles behind the wrapper; the front end still
+# infers memories from the register arrays of the datapath, which become flops
+export SYNTH_MEMORY_MAX_BITS = 1048576
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
