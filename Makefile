@@ -22,7 +22,7 @@ all: ci
 
 # one job pool for the whole test command, long chains first
 ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target elab tb-test mutants unit lint model-test numerics
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target elab tb-test mutants unit lint model-test numerics formal
 
 # lint: every shipped build through Verilator and slang
 lint: $(addprefix lint-rows,$(SHIPPED_ROWS))

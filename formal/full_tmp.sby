@@ -1,19 +1,0 @@
-[options]
-mode prove
-timeout 300
-depth 3
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -D FORMAL bza_pkg.sv bza_rsv_if.sv bza_track_if.sv bza_tracker.sv bza_tracker_chk.sv bza_tracker_proof.sv --top bza_tracker_proof -G ENTRIES=16 -G READ_CHECKS=8
-prep -top bza_tracker_proof
-
-[files]
-../rtl/bza_pkg.sv
-../rtl/if/bza_rsv_if.sv
-../rtl/if/bza_track_if.sv
-../rtl/append/bza_tracker.sv
-../rtl/append/bza_tracker_chk.sv
-bza_tracker_proof.sv
