@@ -7,7 +7,7 @@ export VERILOG_TOP_PARAMS = $(SYNTH_PARAMS)
 export SDC_FILE = $(PROJECT_ROOT)/syn/top.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --allow-toplevel-iface-ports
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --allow-toplevel-iface-ports -D BZA_RAM_MACROS
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 # the speed script's SOP balancing did not finish one 32-lane multiplier in 20 minutes

@@ -16,16 +16,16 @@ module bza_ram_1r1w #(
   localparam int unsigned TILE_DEPTH = 128;
   localparam int unsigned TILE_WIDTH = 64;
   localparam int unsigned TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
-  localparam int unsigned MACRO_MIN_BITS = 4096;
 
   localparam int unsigned TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned TILE_COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int unsigned PADDED_WIDTH = TILE_COLUMNS * TILE_WIDTH;
   localparam int unsigned PADDED_ADDR_WIDTH = TILE_ADDR_WIDTH + $clog2(TILE_ROWS);
 
-  // arrays over 4096 bits become macros in synthesis only, so every simulation
-  // runs the behavioural array below
-`ifdef SYNTHESIS
+  // arrays over 4096 bits become macros only in the ASAP7 synthesis, which defines
+  // BZA_RAM_MACROS, so simulation, elaboration checks and proofs see the behavioural array
+`ifdef BZA_RAM_MACROS
+  localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam bit USE_MACRO = DEPTH * WIDTH > MACRO_MIN_BITS;
 `else
   localparam bit USE_MACRO = 1'b0;
