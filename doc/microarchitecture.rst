@@ -338,7 +338,8 @@ The read rate is measured as :doc:`interface` defines it, by the perf tests of
 ``make perf`` (``dv/tests/cases/perf.list``). In these runs the bypass port of the
 fetch unit was tied to ``k_ready`` high with zero data, in place of the append path,
 so every job read positions L - n to L - 1 from the bypass port, failed its result
-check and reported append-committed 0. The rates count KV tokens read from memory,
+check and reported append-committed 0. The tracker check ports were tied to
+``hold`` low. The rates count KV tokens read from memory,
 which these runs read as the design will.
 
 .. list-table:: Read rate, tokens per cycle
@@ -351,10 +352,15 @@ which these runs read as the design will.
      - Target
      - Test in ``make perf``
    * - decode batch, 64 sequences, 1K to 32K, n = 1
-     - ROWS=8
+     - ROWS=8, ROWS=32
      - 0.797
      - 0.90
      - ``perf_decode_batch_n1``
+   * - decode batch, 64 sequences, 1K to 32K, n = 4
+     - ROWS=32
+     - 0.761
+     - 0.90
+     - ``perf_decode_batch_n4``
    * - 256 back-to-back 128-token jobs, n = 1
      - ROWS=8, ROWS=32
      - 0.721
@@ -371,64 +377,78 @@ cycles are split by the fetch account state.
 
 .. list-table:: R-channel cycles and idle cycles by state, all ports
    :header-rows: 1
-   :widths: 30 23 23 24
+   :widths: 28 18 18 18 18
 
    * - Cycles
-     - decode batch, n = 1
-     - short jobs, n = 1
-     - short jobs, n = 4
+     - decode, n = 1
+     - decode, n = 4
+     - short, n = 1
+     - short, n = 4
    * - KV beat
      - 79.7%
+     - 76.1%
      - 72.1%
      - 37.9%
    * - metadata beat
      - 2.2%
+     - 4.7%
      - 6.0%
      - 10.5%
    * - RVALID withheld by the memory model
      - 9.1%
+     - 9.0%
      - 8.8%
      - 5.4%
    * - idle
      - 8.9%
+     - 10.2%
      - 13.1%
      - 46.2%
    * - idle, 0 issuing
      - 50,243
+     - 49,937
      - 4,637
      - 21,000
    * - idle, 1 no slot
      - 427,162
+     - 414,957
      - 13,759
      - 66,501
    * - idle, 2 meta limit
      - 4,598
+     - 9,779
      - 699
      - 154
    * - idle, 3 no block
      - 624
+     - 3,664
      - 1,005
      - 547
    * - idle, 4 scale wait
      - 3,635
+     - 55,071
      - 993
      - 0
    * - idle, 5 credit
      - 288
+     - 2,892
      - 195
      - 63,470
    * - idle, 6 no partition
      - 9,312
+     - 21,213
      - 2,403
      - 3,455
 
-No cycle was held by the write tracker or by a reused reorder slot. In the decode
+No R-channel cycle was held for a reused reorder slot. In the decode
 batch and the n = 1 short jobs, almost all idle cycles have every reorder slot of
 the port taken. A slot then holds either a burst still in its memory latency or a
 complete burst whose block waits behind an earlier block that is still arriving,
 because the merge sends tokens in order and the memory model interleaves the beats
 of the port's bursts. The walker, the scale reads and the metadata limit each cost
-less than 1% of the idle cycles. The gap between the measured rate and what the
+less than 1% of the idle cycles. With four query tokens the decode batch reads twice
+the metadata, and the walker's ``PEND_DEPTH`` blocks wait for their scale pairs in
+10% of its idle cycles. The gap between the measured rate and what the
 withheld and metadata cycles leave (0.887 for the decode batch, 0.852 for the short
 jobs) is therefore the reorder capacity of 8 slots of 32 beats per port against
 in-order consumption. With four query tokens, the merge waits for query and drain

@@ -67,8 +67,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
 | row maximum moving mid-page | 3648 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 4, ROWS=32 build | 0.749 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 and ROWS=32 builds | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 4, ROWS=32 build | 0.761 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, ROWS=8 and ROWS=32 builds | 0.721 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.379 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
@@ -123,13 +123,14 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   source tokens, and report append-committed 0. Every append test fails and is
   listed in `dv/tests/cases/known_issues.list`.
 - Completion records of one sequence are not yet held in descriptor order.
-- Sustained read rate of the decode batch is 0.797 tokens per cycle against 0.90,
-  and 0.721 against 0.75 for back-to-back 128-token jobs (0.379 with four query
-  tokens). With one query token, almost every idle R-channel cycle has all 8
+- Sustained read rate of the decode batch is 0.797 tokens per cycle against 0.90
+  (0.761 with four query tokens), and 0.721 against 0.75 for back-to-back 128-token
+  jobs (0.379 with four query tokens). With one query token, almost every idle R-channel cycle has all 8
   reorder slots of its port taken, by bursts in their memory latency or by complete
   bursts that wait for in-order consumption. The walker, scale reads and metadata
   limit cost less than 1% of the idle cycles. With four query tokens, 41% of the
-  idle cycles wait for query and drain credits. The 0.90 target also equals the
+  short jobs' idle cycles wait for query and drain credits, and 10% of the decode
+  batch's wait for scale pairs. The 0.90 target also equals the
   whole port supply that the R-channel stalls leave, before any metadata is read.
 - The whole compute array and the full design have not been synthesized or
   timed, and no layout has been run.
