@@ -148,6 +148,60 @@ exponent offset is not kept as state, because O = M - M0, and k + O = s_hi - M0
 (s_hi being the whole part of the score), so every later quantity follows without
 feedback. The probability is zero when k = s_hi - M is below -64.
 
+Pipelining the recurrence
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The usual online softmax multiplies the running sum and the 128 accumulators of a
+row by 2^(M_old - M_new) whenever the maximum moves. That puts an exponential, a
+multiply and an add into one loop, which cannot close in a 3.0 ns cycle. Such a loop
+is pipelined by data-stream interleaving, in which independent partitions (the two
+compute slots) take turns through a loop of several stages, together with loop
+retiming, which places the added registers around the loop. Both are described in
+"Power and Area Efficient VLSI Architectures for Communication Signal Processing",
+sections II.B "Data-Stream Interleaving" and II.D "Loop Retiming". Every row and
+lane would then need one state set per slot.
+
+The design moves the rescale out of the loop and onto the term side instead. A term
+is weighted by 2^(k + O), and k + O = s_hi - M0 is known from the score and the
+partition's first maximum alone. The running sum and every accumulator carry an
+exponent of their own, so a term above the current exponent is aligned against it
+and nothing already accumulated is rescaled. O = M - M0 leaves with the end state
+and is applied when the write-back unit converts the drain set. The loops that
+remain each close in one cycle:
+
+* the reference maximum, a 17-bit compare and select;
+* the running sum, one ``bza_acc_lane`` per row;
+* the PV accumulators, one ``bza_acc_lane`` per row and dimension.
+
+In the accumulator the exponent difference of the next term is formed one cycle
+ahead against each exponent the accumulator can take, which is loop retiming
+applied to a one-stage loop. It leaves the term-wins compare, the alignment shift
+and one 56-bit add inside the loop (see Accumulate loop). Because every loop fits in
+one cycle, the two compute slots share one state set per row, and the first token of
+a partition enters the loop in the cycle after the last token of the previous one
+(see Compute slots). No interleaving is needed.
+
+The whole softmax was synthesized at 32 rows by ``make synth`` (``synth-softmax``)
+and timed before placement at the slow corner with a 3.0 ns clock. Its worst path
+runs from the V-scale partial products to ``term_exp`` and lies outside the loops,
+so the reference-maximum loop and the 32 running-sum lanes have at least that
+slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Result
+     - Value
+   * - cells
+     - 1,399,400
+   * - area
+     - 163,312 um\ :sup:`2`
+   * - worst slack at 3.0 ns
+     - +1.65 ns
+   * - negative-slack endpoints
+     - none
+
 Stages
 ~~~~~~
 
@@ -304,7 +358,8 @@ through the shift controls to A.
    * - worst slack at 3.0 ns
      - +1.39 ns
 
-The other stages, the softmax recurrence and the full array have not been timed.
+The whole softmax at 32 rows is timed by ``make synth`` (see Pipelining the
+recurrence). The score array and the PV array have not been synthesized at 32 rows.
 
 Assertions
 ----------

@@ -73,6 +73,18 @@ ring    | job queue   |<--end---|           |            | walker     |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
 | mutants (30 one-line faults) | 25 killed, 3 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
 
+Synthesis uses the stock OpenROAD flow for ASAP7 (Yosys with slang, RVT cells)
+and times the netlist before placement at the slow corner, 3.0 ns clock, on data
+pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. Each build
+is one target of `make synth`, which prints the same figures per instance. No path
+of these builds has negative slack.
+
+| Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
+|---|---|---|---|---|---|
+| query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth` (`synth-qload`) |
+| online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth` (`synth-softmax`) |
+| write-back `bza_wb`, 32 rows | 786,528 | 96,820 | 0 | +1.42 ns | `make synth` (`synth-wb`) |
+
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port). The decode-batch and
 short-job runs have the append flag set, as the targets require, while the append
@@ -92,7 +104,7 @@ path is not built, so those jobs read every position from memory.
 | `dv/mutants/` | mutant table and scripts |
 | `doc/` | specification (`interface.rst`) and design documents |
 | `sw/bza_regs.h` | register and memory-format header for software |
-| `syn/` | unit timing scripts for the OpenROAD flow |
+| `syn/` | OpenROAD flow configuration, constraints and timing scripts, simulation model of the RAM macro |
 | `model/` | Murphi models of the append ordering |
 
 ## Building and testing
@@ -109,6 +121,7 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
 | `make perf` | throughput runs (outside CI) |
 | `make model` | Murphi models of the append ordering (needs rumur, outside CI) |
 | `make timing-lane`, `timing-softmax`, `timing-score` | unit synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
+| `make synth` | synthesis of the top at `SYNTH_ROWS` (default 2) and of the query loader, softmax and write-back at 32 rows, with cells, area and macros per instance and slow-corner timing before placement; fails on negative slack (outside CI) |
 
 ## Known issues
 
@@ -123,8 +136,15 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   its block-table read, then its scale reads, then its KV reads, in series. The
   0.90 target also equals the whole port supply that the R-channel stalls leave,
   before any metadata is read.
-- The whole compute array and the full design have not been synthesized or
-  timed, and no layout has been run.
+- The full design has not been synthesized at 32 rows. Its run of the flow was
+  still in the slang front end after 20 minutes, and `bza_score` alone at 32 rows
+  was still in Yosys' first check pass when it was stopped after 33 minutes, at
+  6.3 GB. `make synth` therefore takes the top at 2 rows, and the query loader,
+  softmax and write-back on their own at 32 rows. The score array and the PV
+  array (4,096 accumulator lanes at 32 rows) are part of it only at 2 rows, inside
+  the top, and that run (`synth-top`) was still in ABC mapping after 70 minutes
+  when the figures above were recorded. The score and PV arrays and the whole
+  design therefore have no synthesis figures yet. No layout has been run.
 - The NumPy float64 check runs over the reference model's outputs. The block's
   outputs are compared byte for byte with the model and with a C++ float64
   attention, but are not yet written as cases for the NumPy script.
