@@ -153,7 +153,8 @@ Pipelining the recurrence
 
 The usual online softmax multiplies the running sum and the 128 accumulators of a
 row by 2^(M_old - M_new) whenever the maximum moves. That puts an exponential, a
-multiply and an add into one loop, which cannot close in a 3.0 ns cycle. Such a loop
+multiply and an add into one loop, far more than one 3.0 ns cycle (the exponential
+alone takes eight stages here, see Stages). Such a loop
 is pipelined by data-stream interleaving, in which independent partitions (the two
 compute slots) take turns through a loop of several stages, together with loop
 retiming, which places the added registers around the loop. Both are described in
@@ -170,8 +171,8 @@ and is applied when the write-back unit converts the drain set. The loops that
 remain each close in one cycle:
 
 * the reference maximum, a 17-bit compare and select;
-* the running sum, one ``bza_acc_lane`` per row;
-* the PV accumulators, one ``bza_acc_lane`` per row and dimension.
+* the running sum, one ``bza_acc_lane`` lane per row;
+* the PV accumulators, one lane per row and dimension.
 
 In the accumulator the exponent difference of the next term is formed one cycle
 ahead against each exponent the accumulator can take, which is loop retiming
@@ -185,7 +186,8 @@ The whole softmax was synthesized at 32 rows by ``make synth`` (``synth-softmax`
 and timed before placement at the slow corner with a 3.0 ns clock. Its worst path
 runs from the V-scale partial products to ``term_exp`` and lies outside the loops,
 so the reference-maximum loop and the 32 running-sum lanes have at least that
-slack.
+slack. The PV accumulators use the same lane, which was timed alone with
+``make timing-lane`` (see Timing). The PV array has not been synthesized at 32 rows.
 
 .. list-table::
    :header-rows: 1
