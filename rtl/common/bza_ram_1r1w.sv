@@ -26,10 +26,11 @@ module bza_ram_1r1w #(
   // arrays over 4096 bits become macros in synthesis only, so every simulation
   // runs the behavioural array below
 `ifdef SYNTHESIS
-  localparam bit USE_MACRO = DEPTH * WIDTH > MACRO_MIN_BITS;
+  localparam bit MACRO_TARGET = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACRO_TARGET = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACRO_TARGET && DEPTH * WIDTH > MACRO_MIN_BITS;
 
   if (USE_MACRO) begin : g_macro
     logic [PADDED_ADDR_WIDTH-1:0] wr_addr_padded;
