@@ -1,5 +1,5 @@
-// simulation model of the ASAP7 fakeregfile macro, for RTL and gate-level runs
-// with SYNTHESIS defined; the platform ships a Liberty view but no matching model
+// The platform's own Verilog model of this macro has other ports than its Liberty
+// view, so this model follows the Liberty pins for runs with SYNTHESIS defined.
 module fakeregfile_128x64 (
     input logic wclk,
     input logic wen_in,
