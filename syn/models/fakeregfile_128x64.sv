@@ -1,4 +1,4 @@
-// The platform's own Verilog model of this macro has other ports than its Liberty
+// the platform's own Verilog model of this macro has other ports than its Liberty
 // view, so this model follows the Liberty pins for runs with SYNTHESIS defined.
 module fakeregfile_128x64 (
     input logic wclk,
