@@ -10,12 +10,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --unroll-limit 1000000 --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
-# the speed script's SOP balancing did not finish one 32-lane multiplier in 20 minutes
+# the speed script had not mapped one 32-lane multiplier of the softmax after ten minutes
 export ABC_AREA = 1
 export ADDER_MAP_FILE :=
 
-# RAMs over 4096 bits are fakeregfile tiles behind the wrapper; the front end still
-# infers memories from the register arrays of the datapath, which become flops
+# RAMs over 4096 bits are fakeregfile tiles behind the wrapper. The front end still
+# infers memories from the register arrays of the datapath, which become flops.
 export SYNTH_MEMORY_MAX_BITS = 1048576
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
