@@ -142,9 +142,10 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
   6.3 GB. `make synth` therefore takes the top at 2 rows, and the query loader,
   softmax and write-back on their own at 32 rows. The score array and the PV
   array (4,096 accumulator lanes at 32 rows) are part of it only at 2 rows, inside
-  the top, and that run (`synth-top`) was still in ABC mapping after 70 minutes
-  when the figures above were recorded. The score and PV arrays and the whole
-  design therefore have no synthesis figures yet. No layout has been run.
+  the top. That run (`synth-top`) was stopped after 78 minutes, while ABC mapped
+  the 256 accumulator lanes of the 2-row PV array as one module and Yosys and ABC
+  together held 20 GB. The score and PV arrays and the whole design therefore have
+  no synthesis figures yet. No layout has been run.
 - The NumPy float64 check runs over the reference model's outputs. The block's
   outputs are compared byte for byte with the model and with a C++ float64
   attention, but are not yet written as cases for the NumPy script.
