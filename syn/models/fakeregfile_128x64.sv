@@ -1,5 +1,5 @@
 // the platform's own Verilog model of this macro has other ports than its Liberty
-// view, so this model follows the Liberty pins for runs with SYNTHESIS defined.
+// view, so this model follows the Liberty pins for runs with BZA_RAM_MACROS defined.
 module fakeregfile_128x64 (
     input logic wclk,
     input logic wen_in,
