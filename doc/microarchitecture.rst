@@ -146,7 +146,11 @@ returns each requester's beats in its own request order, with ``rsp_err`` set on
 every beat of a burst that returned SLVERR or DECERR. A narrow response carries the
 8 bytes in their byte lanes of the 64-byte beat. A request waiting on the write
 tracker is held in the requester's own holding slot in the hub and never blocks
-another requester. The job queue may hold at most four of the hub's sixteen
+another requester. A held request whose job has its ``job_kill`` bit set is never
+issued. The hub answers it with ``rsp_err`` set on each of its beats, after the
+requester's earlier bursts. Requesters 0, 4 and 6 are exempt, because the
+descriptor of a killed job still ends that job and an append killed after its
+reservation still writes. The job queue may hold at most four of the hub's sixteen
 response regions, because it reads descriptors far ahead and takes their
 responses only as the scheduler accepts jobs, and would otherwise starve the
 walker and the query loader.

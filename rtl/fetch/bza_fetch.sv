@@ -215,6 +215,7 @@ module bza_fetch
       .check_first(check_first),
       .check_last(check_last),
       .hold(check_hold),
+      .job_kill(job_kill),
       .rsp_valid(rsp_valid),
       .rsp_ready(rsp_ready),
       .rsp_data(rsp_data),

@@ -16,6 +16,7 @@ module bza_meta_hub
     output logic [ADDR_W-1:0] check_first[NUM_META_REQ],
     output logic [ADDR_W-1:0] check_last[NUM_META_REQ],
     input logic [NUM_META_REQ-1:0] hold,
+    input logic [NUM_JOBS-1:0] job_kill,
     output logic [NUM_META_REQ-1:0] rsp_valid,
     input logic [NUM_META_REQ-1:0] rsp_ready,
     output logic [AXI_DATA_W-1:0] rsp_data[NUM_META_REQ],
@@ -35,6 +36,11 @@ module bza_meta_hub
     $error("response queue occupancy is decoded for a depth of two");
   end
 
+  // A descriptor of a killed job still ends that job, and an append killed after its
+  // reservation still writes, so the reads of these requesters are issued for killed jobs.
+  localparam logic [NUM_META_REQ-1:0] KILL_KEEP = NUM_META_REQ'((1 << META_REQ_DESC)
+      | (1 << META_REQ_SOURCE) | (1 << META_REQ_APPEND_SCALE));
+
   // holding slots
   logic [NUM_META_REQ-1:0] held_q;
   logic [ADDR_W-1:0] held_addr_q[NUM_META_REQ];
@@ -47,6 +53,10 @@ module bza_meta_hub
   logic [ROOM_W-1:0] beats[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] split;
   logic [BEAT_IDX_W-1:0] piece_m1[NUM_META_REQ];
+  logic [NUM_META_REQ-1:0] killed;
+  logic [NUM_META_REQ-1:0] dropping_q;
+  logic [NUM_META_REQ-1:0] drop_beat;
+  logic [NUM_META_REQ-1:0] drop_final;
 
   // dispatch
   logic [PORT_W-1:0] next_port_q[NUM_META_REQ];
@@ -114,8 +124,14 @@ module bza_meta_hub
     assign split[r] = !held_narrow_q[r] && beats[r] > room[r];
     assign piece_m1[r] = held_narrow_q[r] ? '0
         : split[r] ? BEAT_IDX_W'(room[r] - 1'b1) : held_beats_m1_q[r];
-    assign eligible[r] = held_q[r] && !(hold[r] && held_check_q[r]) && !order_full[r]
-        && port_found[r];
+    assign eligible[r] = held_q[r] && !killed[r] && !(hold[r] && held_check_q[r])
+        && !order_full[r] && port_found[r];
+
+    // A killed job's held request is answered here with error beats, after its earlier bursts.
+    // Once its first beat is dropped the rest follow, even if the kill bit falls.
+    assign killed[r] = held_q[r] && !KILL_KEEP[r] && (job_kill[held_job_q[r]] || dropping_q[r]);
+    assign drop_beat[r] = killed[r] && order_empty[r] && !inflight_q[r] && !rsp_full[r];
+    assign drop_final[r] = drop_beat[r] && held_beats_m1_q[r] == '0;
 
     // tracker check of the piece that goes next
     assign check_valid[r] = held_q[r] && held_check_q[r];
@@ -128,12 +144,16 @@ module bza_meta_hub
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_q <= '0;
+      dropping_q <= '0;
     end else begin
       for (int r = 0; r < NUM_META_REQ; r++) begin
         if (req_valid[r] && req_ready[r]) begin
           held_q[r] <= 1'b1;
-        end else if (go && sel == META_REQ_W'(r) && !split[r]) begin
+        end else if ((go && sel == META_REQ_W'(r) && !split[r]) || drop_final[r]) begin
           held_q[r] <= 1'b0;
+        end
+        if (drop_beat[r]) begin
+          dropping_q[r] <= !drop_final[r];
         end
       end
     end
@@ -155,6 +175,8 @@ module bza_meta_hub
           held_addr_q[r][ADDR_W-1:BOUNDARY_SHIFT] + UPPER_W'(1), BOUNDARY_SHIFT'(0)
         };
         held_beats_m1_q[r] <= held_beats_m1_q[r] - BEAT_IDX_W'(room[r]);
+      end else if (drop_beat[r]) begin
+        held_beats_m1_q[r] <= held_beats_m1_q[r] - 1'b1;
       end
     end
   end
@@ -374,9 +396,10 @@ module bza_meta_hub
       end
     end
 
+    // the data of a dropped beat is left as it is
     assign rsp_in[r].data = buf_data[inflight_port_q[r]];
-    assign rsp_in[r].last = inflight_last_q[r];
-    assign rsp_in[r].err  = inflight_err_q[r];
+    assign rsp_in[r].last = drop_beat[r] ? drop_final[r] : inflight_last_q[r];
+    assign rsp_in[r].err  = drop_beat[r] || inflight_err_q[r];
 
     bza_fetch_fifo #(
         .WIDTH($bits(meta_rsp_t)),
@@ -384,7 +407,7 @@ module bza_meta_hub
     ) u_rsp (
         .clk(clk),
         .rst_n(rst_n),
-        .push(inflight_q[r]),
+        .push(inflight_q[r] || drop_beat[r]),
         .push_data(rsp_in[r]),
         .pop(rsp_pop[r]),
         .head(rsp_head[r]),

@@ -9,6 +9,11 @@ module bza_meta_hub_chk
     input logic [ADDR_W-1:0] req_addr[NUM_META_REQ],
     input logic [BEAT_IDX_W-1:0] req_beats_m1[NUM_META_REQ],
     input logic [NUM_META_REQ-1:0] req_narrow,
+    input logic [NUM_JOBS-1:0] job_kill,
+    input logic [NUM_META_REQ-1:0] held_q,
+    input logic [JOB_W-1:0] held_job_q[NUM_META_REQ],
+    input logic go,
+    input logic [META_REQ_W-1:0] sel,
     input logic [NUM_META_REQ-1:0] rsp_valid,
     input logic [NUM_META_REQ-1:0] rsp_ready,
     input logic [AXI_DATA_W-1:0] rsp_data[NUM_META_REQ],
@@ -71,6 +76,19 @@ module bza_meta_hub_chk
     else $error("metadata response %0d changed before ready", r);
   end
 
+  // requesters whose reads stop with their job
+  localparam logic [NUM_META_REQ-1:0] KILL_DROP = NUM_META_REQ'((1 << META_REQ_TABLE)
+      | (1 << META_REQ_SCALE) | (1 << META_REQ_QUERY) | (1 << META_REQ_SCRATCH));
+
+  logic [JOB_W-1:0] go_job;
+
+  assign go_job = held_job_q[sel];
+
+  a_kill_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && held_q[sel] && KILL_DROP[sel] |-> !job_kill[go_job])
+  else $error("metadata request %0d of killed job %0d issued", sel, go_job);
+
   // response space is reserved before issue and beats land in it
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [META_SLOT_W-1:0] slot;
@@ -101,6 +119,11 @@ bind bza_meta_hub bza_meta_hub_chk u_chk (
     .req_addr(req_addr),
     .req_beats_m1(req_beats_m1),
     .req_narrow(req_narrow),
+    .job_kill(job_kill),
+    .held_q(held_q),
+    .held_job_q(held_job_q),
+    .go(go),
+    .sel(sel),
     .rsp_valid(rsp_valid),
     .rsp_ready(rsp_ready),
     .rsp_data(rsp_data),

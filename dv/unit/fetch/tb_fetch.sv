@@ -27,6 +27,7 @@ module tb_fetch;
   localparam longint unsigned SEED_TRACKER = 64'h0000_5EED_0000_0011;
   localparam longint unsigned SEED_SCALE_FAULT = 64'h0000_5EED_0000_0012;
   localparam longint unsigned SEED_SLOT_REUSE = 64'h0000_5EED_0000_0013;
+  localparam longint unsigned SEED_META_KILL = 64'h0000_5EED_0000_0014;
   localparam logic [ADDR_W-1:0] BYPASS_BASE = 64'h0000_0030_0000_0000;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -191,6 +192,11 @@ module tb_fetch;
   longint unsigned meta_seed;
   int unsigned meta_issued[NUM_META_REQ];
   int unsigned meta_answered[NUM_META_REQ];
+  int unsigned meta_dropped[NUM_META_REQ];
+
+  // the job queue and the append path have their reads issued for a killed job
+  localparam logic [NUM_META_REQ-1:0] META_KILL_KEEP = NUM_META_REQ'((1 << META_REQ_DESC)
+      | (1 << META_REQ_SOURCE) | (1 << META_REQ_APPEND_SCALE));
 
   for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_req
     tb_fetch_meta_req #(
@@ -206,8 +212,10 @@ module tb_fetch;
         .err_pct(meta_err_pct),
         .seed(meta_seed),
         .epoch(mem_epoch),
+        .kill(job_kill[r] && !META_KILL_KEEP[r]),
         .issued(meta_issued[r]),
-        .answered(meta_answered[r])
+        .answered(meta_answered[r]),
+        .dropped(meta_dropped[r])
     );
   end
 
@@ -1116,6 +1124,39 @@ module tb_fetch;
     finish_scenario("hold");
   endtask
 
+  // A held request of a killed job is answered with error beats and never issued, while the
+  // job queue and the append path still have their reads of a killed job issued.
+  task automatic run_meta_kill();
+    int unsigned held_before;
+    int unsigned others_before[NUM_META_REQ];
+    configure(SEED_META_KILL);
+    meta_target = 200;
+    meta_valid_pct = 50;
+    repeat (200) @(negedge clk);
+    meta_hold_mask = NUM_META_REQ'(1 << META_REQ_SCALE);
+    wait (u_dut.u_hub.held_q[META_REQ_SCALE] === 1'b1);
+    repeat (50) @(negedge clk);
+    held_before = meta_answered[META_REQ_SCALE];
+    for (int r = 0; r < NUM_META_REQ; r++) begin
+      others_before[r] = meta_answered[r];
+      job_kill[r] <= 1'b1;
+    end
+    repeat (600) @(negedge clk);
+    check(meta_answered[META_REQ_SCALE] > held_before, "meta kill: held request not answered");
+    for (int r = 0; r < NUM_META_REQ; r++) begin
+      check(meta_answered[r] > others_before[r] || meta_answered[r] == meta_target, $sformatf(
+            "meta kill: requester %0d stalled", r));
+      if (!META_KILL_KEEP[r]) begin
+        check(meta_dropped[r] > 0, $sformatf("meta kill: requester %0d dropped nothing", r));
+      end
+    end
+    for (int r = 0; r < NUM_META_REQ; r++) begin
+      job_kill[r] <= 1'b0;
+    end
+    meta_hold_mask = '0;
+    finish_scenario("meta kill");
+  endtask
+
   // A KV burst held by the tracker waits in the issue's holding slot. Metadata reads on every
   // port go on meanwhile, and the burst goes out once the range is free.
   task automatic run_kv_hold();
@@ -1317,6 +1358,7 @@ module tb_fetch;
     run_walker_fault();
     run_queued_poison();
     run_hold();
+    run_meta_kill();
     run_kv_hold();
     run_tracker();
     run_bypass();

@@ -16,14 +16,17 @@ module tb_fetch_meta_req
     input int unsigned err_pct,
     input longint unsigned seed,
     input int unsigned epoch,
+    input logic kill,
     output int unsigned issued,
-    output int unsigned answered
+    output int unsigned answered,
+    output int unsigned dropped
 );
 
   typedef struct {
     logic [AXI_DATA_W-1:0] data;
     bit last;
     bit err;
+    bit may_drop;
   } expect_t;
 
   expect_t expected[$];
@@ -83,7 +86,8 @@ module tb_fetch_meta_req
     for (int i = 0; i < int'(beats); i++) begin
       e.data = req_narrow_q ? mem_line(req_addr_q) : mem_line(req_addr_q + ADDR_W'(64 * i));
       e.last = i == int'(beats) - 1;
-      e.err  = inject;
+      e.err = inject;
+      e.may_drop = 1'b0;
       expected.push_back(e);
     end
     issued++;
@@ -96,6 +100,7 @@ module tb_fetch_meta_req
       rsp_ready_q <= 1'b0;
       issued = 0;
       answered = 0;
+      dropped = 0;
       serial = 0;
       my_epoch = epoch;
       rng = new(seed, 100 + INDEX);
@@ -105,6 +110,7 @@ module tb_fetch_meta_req
         rng = new(seed, 100 + INDEX);
         issued = 0;
         answered = 0;
+        dropped = 0;
       end
 
       if (rd.rsp_valid && rd.rsp_ready) begin
@@ -113,11 +119,16 @@ module tb_fetch_meta_req
         end else begin
           expect_t e;
           e = expected.pop_front();
-          check(rd.rsp_data == e.data, $sformatf("requester %0d: response data", INDEX));
           check(rd.rsp_last == e.last, $sformatf(
                 "requester %0d: rsp_last %0d, expected %0d", INDEX, rd.rsp_last, e.last));
-          check(rd.rsp_err == e.err, $sformatf(
-                "requester %0d: rsp_err %0d, expected %0d", INDEX, rd.rsp_err, e.err));
+          // a beat not yet read when the job was killed may come back as an error without data
+          if (e.may_drop && rd.rsp_err) begin
+            dropped += int'(!e.err);
+          end else begin
+            check(rd.rsp_data == e.data, $sformatf("requester %0d: response data", INDEX));
+            check(rd.rsp_err == e.err, $sformatf(
+                  "requester %0d: rsp_err %0d, expected %0d", INDEX, rd.rsp_err, e.err));
+          end
           if (e.last) begin
             answered++;
           end
@@ -127,6 +138,11 @@ module tb_fetch_meta_req
       if (req_valid_q && rd.req_ready) begin
         accept_request();
         req_valid_q <= 1'b0;
+      end
+      if (kill) begin
+        foreach (expected[i]) begin
+          expected[i].may_drop = 1'b1;
+        end
       end
       if ((!req_valid_q || rd.req_ready) && issued < target && rng.pct(valid_pct)) begin
         draw_request();
