@@ -107,15 +107,23 @@ module bza_append_read
   logic source_issue;
   logic table_issue;
 
+  // A presented request stays, with its fields, until the hub takes it. A failure or a newly
+  // queued source read only acts on the next request.
+  logic source_wait_q;
+  logic wait_source_q;
+  logic scale_wait_q;
+  logic pick_source;
+  logic pick_table;
+
+  assign pick_source = source_wait_q ? wait_source_q : source_req;
+  assign pick_table  = source_wait_q ? !wait_source_q : !source_req && table_req;
+
   always_comb begin
-    source_rd.req_valid = 1'b0;
+    source_rd.req_valid = source_wait_q || ((source_req || table_req) && !expect_full);
     source_rd.req_addr = fetch_job.source_ptr;
     source_rd.req_beats_m1 = 5'({fetch_job.qtok, 3'b0} - 1'b1);
     source_rd.req_job = fetch_job.job;
-    if (source_req) begin
-      source_rd.req_valid = !expect_full;
-    end else if (table_req) begin
-      source_rd.req_valid = !expect_full;
+    if (pick_table) begin
       source_rd.req_addr = {table_entry_addr[ADDR_W-1:6], 6'b0};
       source_rd.req_beats_m1 = '0;
       source_rd.req_job = table_job.job;
@@ -124,10 +132,10 @@ module bza_append_read
 
   assign source_rd.req_narrow = 1'b0;
   assign source_rd.req_check = 1'b0;
-  assign source_issue = source_req && source_rd.req_valid && source_rd.req_ready;
-  assign table_issue = !source_req && table_req && source_rd.req_valid && source_rd.req_ready;
+  assign source_issue = pick_source && source_rd.req_valid && source_rd.req_ready;
+  assign table_issue = pick_table && source_rd.req_valid && source_rd.req_ready;
 
-  assign scale_rd.req_valid = scale_req && !scale_expect_full;
+  assign scale_rd.req_valid = scale_wait_q || (scale_req && !scale_expect_full);
   assign scale_rd.req_addr = tail_pair_addr[scale_slot];
   assign scale_rd.req_beats_m1 = '0;
   assign scale_rd.req_narrow = 1'b1;
@@ -138,10 +146,24 @@ module bza_append_read
 
   assign scale_issue = scale_rd.req_valid && scale_rd.req_ready;
 
-  assign table_pop = table_valid && (failed[table_slot] ||
+  assign table_pop = table_valid && ((failed[table_slot] && !(source_wait_q && !wait_source_q)) ||
       (table_issue && (table_sent || !table_job.two_pages)));
-  assign fetch_pop = fetch_valid && (failed[fetch_slot] || source_issue);
-  assign scale_pop = scale_valid && (failed[scale_slot] || scale_job.opened0 || scale_issue);
+  assign fetch_pop = fetch_valid && ((failed[fetch_slot] && !(source_wait_q && wait_source_q)) ||
+      source_issue);
+  assign scale_pop = scale_valid && (((failed[scale_slot] || scale_job.opened0) && !scale_wait_q)
+      || scale_issue);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      source_wait_q <= 1'b0;
+      wait_source_q <= 1'b0;
+      scale_wait_q  <= 1'b0;
+    end else begin
+      source_wait_q <= source_rd.req_valid && !source_rd.req_ready;
+      wait_source_q <= pick_source;
+      scale_wait_q  <= scale_rd.req_valid && !scale_rd.req_ready;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
