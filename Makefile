@@ -149,12 +149,12 @@ timing-%:
 	  SDC=syn/unit.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1
 	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log
 
-# synthesis with the stock flow, timed at the slow corner before placement: the top at
-# SYNTH_ROWS rows, and the units whose size follows ROWS on their own at 32 rows.
-# The score and PV arrays at 32 rows are too large for Yosys in practical time,
-# so they are only taken at SYNTH_ROWS inside the top.
+# synthesis with the stock flow, timed at the slow corner before placement, of the
+# units whose size follows ROWS on their own at 32 rows. The top (synth-top, at
+# SYNTH_ROWS rows) is left out of the default list because its run did not finish:
+# ABC held 20 GB for over an hour on the flat PV lane module.
 SYNTH_ROWS ?= 2
-SYNTH_BUILDS ?= top qload softmax wb
+SYNTH_BUILDS ?= qload softmax wb
 SYNTH_top_TOP := bza_top
 SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
 SYNTH_qload_TOP := bza_qload
