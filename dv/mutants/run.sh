@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# apply mutants of mutants.tsv to copies of the committed tree and run their tests
+# apply mutants of mutants.tsv to copies of the committed tree and run their tests, a unit
+# testbench target or tb:NAME, one top-level test on the ROWS=8 model
 # usage: run.sh prepare | run.sh one ID | run.sh report ID...
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -33,12 +34,19 @@ run_one() {
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     status=gone
   else
-    # The build waits for jobs of the shared pool, so only the bench run is timed. A time-out
-    # is a failure of the run, never a kill, and the bench watchdogs end a hang long before it.
+    # The build waits for jobs of the shared pool, so only the test run is timed. A time-out
+    # is a failure of the run, never a kill, and the cycle watchdogs end a hang long before it.
     local binary=build/unit/$unit/tb_$unit code=0
-    (cd "$copy" && make -s "$binary" BUILD=build > build.log 2>&1)
+    local run=(make -s "$test" BUILD=build)
+    if [[ $test == tb:* ]]; then
+      binary=build/tb/rows8/Vbza_top
+      run=("$binary" "+test=${test#tb:}" +verilator+rand+reset+2)
+      (cd "$copy" && make -s -f dv/tb/tb.mk TB_BUILD=build/tb "$binary" > build.log 2>&1)
+    else
+      (cd "$copy" && make -s "$binary" BUILD=build > build.log 2>&1)
+    fi
     if [ -x "$copy/$binary" ]; then
-      (cd "$copy" && timeout "$limit" make -s "$test" BUILD=build > run.log 2>&1)
+      (cd "$copy" && timeout "$limit" "${run[@]}" > run.log 2>&1)
       code=$?
     fi
     if [ ! -x "$copy/$binary" ]; then
