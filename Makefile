@@ -76,8 +76,8 @@ numerics:
 
 test: tb-test mutants unit model-test numerics
 
-# one-line faults of dv/mutants/mutants.tsv, each run against its unit testbench in a copy
-# of the committed tree
+# one-line faults of dv/mutants/mutants.tsv, each run against its unit testbench or one
+# top-level test in a copy of the committed tree
 export MUTANT_WORK ?= $(abspath $(BUILD)/mutants)
 
 mutants:

@@ -121,8 +121,10 @@ default. The Verilator models are compiled at `-O1` by sub-makes that draw on th
 same pool, and every mutant is one job of it. The top-level harness starts its test
 processes outside the pool, so it runs half as many tests at once as the pool has
 jobs. Each unit testbench stops with an error when the unit shows no progress (a
-handshake, response or retirement) for 10,000 cycles. A mutant run that reaches the
-900-second limit of the mutant script counts as a failure, not as a kill.
+handshake, response or retirement) for 10,000 cycles. A mutant whose test is given as
+`tb:NAME` is run by building the ROWS=8 top-level model in its copy and running that one
+test. A mutant run that reaches the 900-second limit of the mutant script counts as a
+failure, not as a kill.
 
 `make ci` has not been timed to the end with this job pool. In one clean run on the
 8-core machine, while other builds kept its load average between 17 and 30, lint,
@@ -157,7 +159,8 @@ before. The run was stopped after 50 minutes, with 22 of the 30 mutants run.
 - The time of `make ci` with the shared job pool has not been measured on an
   unloaded machine or on two cores, and may still exceed the ten-minute aim. The
   longest builds are the top-level models and the front-end unit testbench (about
-  25 MB of C++), which is built once more for each of its four mutants.
+  25 MB of C++). The front-end testbench is built once more for each of its four
+  mutants, and the ROWS=8 model once more for each of the append unit's four mutants.
 - The partition combiner assumes that a started job's partitions reach it back to
   back, which the scheduler guarantees, and the write-back unit retires partitions
   in order, so a long combine delays later retirements.
