@@ -23,7 +23,7 @@ UNITS = [
     ("append", "rtl/append", "bza_append*.sv", "tb:append_decode"),
 ]
 
-# units of the first draw of 30; the others joined with --add
+# units of the first draw of 30, the others were added with --add
 FIRST_DRAW = ("front", "sched", "walker", "qload", "fetch", "compute", "wb")
 
 # fixed operator list, tried in order of a second shuf over the applicable ones

@@ -75,6 +75,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
 | mutants (30 one-line faults) | 25 killed, 3 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
+| mutants of the write tracker and append unit (6 one-line faults, M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port). The decode-batch and
