@@ -101,3 +101,6 @@ timing-%:
 	  ODB=$(BUILD)/timing/$*/results/asap7/$(TIMING_$*_TOP)/base/1_synth.odb \
 	  SDC=syn/unit.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1
 	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log
+
+# coverage: line and branch coverage of rtl/ and the test plan's cover points
+include dv/coverage/coverage.mk

@@ -2,6 +2,9 @@
 
 #include <verilated.h>
 #include <verilated_fst_c.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <array>
 #include <cstring>
@@ -92,6 +95,13 @@ Bench::Bench(uint64_t seed)
 Bench::~Bench() {
   if (trace_) trace_->close();
   top_->final();
+#if VM_COVERAGE
+  // the list runner starts every test as a process of its own, so each writes its own file
+  std::string path = context_->coverageFilename();
+  const size_t suffix = path.rfind(".dat");
+  path.insert(suffix == std::string::npos ? path.size() : suffix, "_" + bench_options.test_name);
+  context_->coveragep()->write(path);
+#endif
   Report::get().set_cycle_source(nullptr);
 }
 

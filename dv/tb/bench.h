@@ -29,6 +29,7 @@ struct BenchOptions {
   std::string trace_path = "build/tb/wave.fst";
   int argc = 0;
   const char **argv = nullptr;
+  std::string test_name = "test";
 };
 
 extern BenchOptions bench_options;

@@ -104,6 +104,7 @@ int run_one(const Args &args, int argc, char **argv) {
     return 1;
   }
   const uint64_t seed = args.seed_given ? args.seed : test->seed;
+  tb::bench_options.test_name = test->name;
   tb::bench_options.argc = argc;
   tb::bench_options.argv = const_cast<const char **>(argv);
   tb::bench_options.trace = args.trace;
