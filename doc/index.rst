@@ -10,3 +10,4 @@ Berezina-ATTN
    compute
    ordering_model
    design_review
+   testplan

@@ -4,13 +4,13 @@
 coverage_off -file "*rtl/*_chk.sv"
 
 // constant functions, evaluated during elaboration only
-coverage_off -file "*rtl/compute/bza_csa_tree.sv" -lines 18-21
-coverage_off -file "*rtl/compute/bza_prefix_add.sv" -lines 11-14
+coverage_off -file "*rtl/compute/bza_csa_tree.sv" -lines 17-21
+coverage_off -file "*rtl/compute/bza_prefix_add.sv" -lines 10-14
 
 // every call of these functions is counted on their first line, but Verilator 5.052 never counts the
 // blocks of their if chains, whose arms all end in return, though every call takes one arm
 coverage_off -file "*rtl/wb/bza_wb_div_lane.sv" -lines 30-36
-coverage_off -file "*rtl/wb/bza_wb_div_lane.sv" -lines 130-137
+coverage_off -file "*rtl/wb/bza_wb_div_lane.sv" -lines 129-137
 
 // the loop body is empty while V_PULL_LATENCY is 2
-coverage_off -file "*rtl/fetch/bza_kv_merge.sv" -lines 220
+coverage_off -file "*rtl/fetch/bza_kv_merge.sv" -lines 218-220

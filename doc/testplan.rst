@@ -1,0 +1,99 @@
+Test plan
+=========
+
+The block is verified at the top level by the C++ Verilator harness in ``dv/tb``,
+which runs the tests of ``dv/tests/cases/ci.list`` against the transaction-level
+model, and by the unit testbenches in ``dv/unit``. Coverage of those runs is
+measured by ``make coverage``, and the functional cover points below must each be
+reached.
+
+Coverage
+--------
+
+``make coverage`` builds the ROWS=8 harness and every unit testbench with Verilator
+line and branch coverage (``--coverage-line``) and with the cover points
+(``--coverage-user``). It runs every test of the CI list once on the ROWS=8
+harness and every unit testbench with seed 1, and merges the data of the runs that
+passed with ``verilator_coverage``. Tests that fail as known issues still run, but
+their data is left out. Tests that need the ROWS=32 build are not run and are
+listed with their reason in ``dv/coverage/skip.list``.
+
+A line or branch point is counted once per module and source position, so it is
+covered when any instance of its module reaches it in any test or testbench. Only
+files under ``rtl/`` are counted, and the bound checkers are excluded. Every
+exclusion is made in ``dv/coverage/waivers.vlt`` with its reason. The target fails
+when the total line or branch coverage is below 90%, when a cover point of the
+table below is not hit, or when a test or testbench fails other than as a known
+issue.
+
+The figures below were measured by ``make coverage`` before the append path and
+the write tracker were built. Line points are Verilator's statement blocks, and
+branch points are the arms of every ``if`` and ``case``.
+
+.. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 2 of 2 (100%)
+     - 4 of 4 (100%)
+   * - compute
+     - 214 of 214 (100%)
+     - 79 of 82 (96.3%)
+   * - fetch
+     - 75 of 75 (100%)
+     - 156 of 156 (100%)
+   * - front
+     - 149 of 149 (100%)
+     - 172 of 172 (100%)
+   * - qload
+     - 31 of 31 (100%)
+     - 80 of 80 (100%)
+   * - sched
+     - 49 of 49 (100%)
+     - 56 of 56 (100%)
+   * - walk
+     - 61 of 61 (100%)
+     - 128 of 128 (100%)
+   * - wb
+     - 474 of 474 (100%)
+     - 386 of 386 (100%)
+   * - total
+     - 1055 of 1055 (100%)
+     - 1061 of 1064 (99.7%)
+
+Cover points
+------------
+
+The cover points are the ``cover property`` statements of ``dv/sva/bza_cover.sv``,
+bound to ``bza_top`` by ``dv/sva/bza_cover_bind.sv``. Each row names one test that
+reaches the point in ``make coverage``. Other tests may reach it as well.
+
+.. csv-table::
+   :file: ../dv/coverage/cover_points.csv
+   :header-rows: 1
+   :widths: 25 50 25
+
+The append path and the write tracker are not built, so the table has no cover
+points for them yet: an opened page, a tail-scale read, a saturated element, an
+append that straddles two pages, a read held by the tracker, and the
+SOURCE_INVALID and DEPENDENCY statuses.
+
+Not covered
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Reason
+   * - ``bza_acc_lane.sv``, both clamps of ``clamp_diff``
+     - Neither arm is counted in any run. Both end in ``return``, which Verilator
+       5.052 does not count in the functions of ``bza_wb_div_lane.sv`` either, so
+       whether a test reaches them is not known.
+   * - ``bza_score.sv``, the page factor rounding up to 2^32
+     - No test has a K scale whose significand makes ``RNE_32(sig_q * m_K)`` carry
+       out. The case needs a scale chosen for the softmax scale in use.

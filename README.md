@@ -71,6 +71,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
+| line and branch coverage of `rtl/`, ROWS=8 build, without the append path | lines 100% (1055 of 1055), branches 99.7% (1061 of 1064), 25 of 25 cover points | 90%, every cover point | `make coverage` |
 | mutants (30 one-line faults) | 25 killed, 3 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
@@ -85,7 +86,8 @@ path is not built, so those jobs read every position from memory.
 | `rtl/` | RTL, one module per file; `rtl/bza.f` lists the design, `rtl/bza_chk.f` the bound checkers |
 | `rtl/if/` | SystemVerilog interfaces between units |
 | `dv/tb/` | C++ Verilator harness, AXI memory model, software model and top-level tests |
-| `dv/sva/` | AXI and AXI4-Lite protocol checkers bound to the top |
+| `dv/sva/` | AXI and AXI4-Lite protocol checkers and the test plan's cover points, bound to the top |
+| `dv/coverage/` | coverage target, exclusions, and the cover-point list of `doc/testplan.rst` |
 | `dv/unit/` | unit testbenches |
 | `dv/model/` | transaction-level reference model |
 | `dv/numerics/` | float64 numerics check (NumPy, ml-dtypes) |
@@ -107,6 +109,7 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
 | `make elab` | Yosys elaboration of the ROWS=8 build checked for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, reference-model self-tests, numerics check, top-level tests, mutants |
 | `make perf` | throughput runs (outside CI) |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/testplan.rst` (outside CI) |
 | `make model` | Murphi models of the append ordering (needs rumur, outside CI) |
 | `make timing-lane`, `timing-softmax`, `timing-score` | unit synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 
@@ -128,8 +131,12 @@ and ml-dtypes. `.ci/run` installs what is missing and runs it.
 - The NumPy float64 check runs over the reference model's outputs. The block's
   outputs are compared byte for byte with the model and with a C++ float64
   attention, but are not yet written as cases for the NumPy script.
-- Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
-  set up yet.
+- SymbiYosys proofs of the reorder buffer and write tracker are not set up yet.
+- `make coverage` is not part of `make ci`. A clean run took 8 min 19 s on the
+  shared 8-core machine with one Verilator build at a time, two compile jobs and
+  two simulations (`COV_PARALLEL=1 COV_BUILD_JOBS=2 COV_JOBS=2`). It leaves out
+  the six tests that need the ROWS=32 build, and it has no cover points for the
+  append path yet.
 - Mutant M27 (a loop bound one past the last row in the softmax rows) survives
   simulation and is waived. eqy found a difference in Yosys' model of it that was
   not investigated.
