@@ -182,3 +182,6 @@ synth-%:
 	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc \
 	  openroad -exit -no_init syn/synth_report.tcl > $(BUILD)/synth/$*/report.log 2>&1; \
 	  status=$$?; sed -n '/^unit /,$$p' $(BUILD)/synth/$*/report.log; exit $$status
+
+# coverage: line and branch coverage of rtl/ and the test plan's cover points
+include dv/coverage/coverage.mk

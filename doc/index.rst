@@ -12,3 +12,4 @@ Berezina-ATTN
    ordering_model
    formal
    design_review
+   testplan

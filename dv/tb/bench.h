@@ -31,6 +31,7 @@ struct BenchOptions {
   std::string numerics_dir = "build/tb/numerics";
   int argc = 0;
   const char **argv = nullptr;
+  std::string test_name = "test";
 };
 
 extern BenchOptions bench_options;
