@@ -19,15 +19,16 @@ ring    | job queue   |<--end---|           |            | walker     |
  completion    |                      | partitions             | blocks
  ring          |                +-----v-----+            +-----v------+
                |                |  query    |   Q        | KV fetch,  |<== 4 x AXI4 read
-               |                |  loader   |------+     | reorder x4 |
-               |                +-----------+      |     +-----+------+
-               |                                   v           | K, V in token order
-        +------+--------+   drain   +-----------------------+  |
-        | normalize,    |<----------| score -> softmax -> PV |<-+
-        | combine, write|           +-----------------------+
-        +------+--------+
-               |
-     write arbiter ==> AXI4 write
+               |                |  loader   |------+     | reorder x4 |<------+
+               |                +-----------+      |     +-----+------+       |
+               |                                   v           | K, V in      | bypass tokens,
+        +------+--------+   drain   +-----------------------+  | token order  | tracker checks
+        | normalize,    |<----------| score -> softmax -> PV |<-+             |
+        | combine, write|           +-----------------------+          +-----+------+
+        +------+--------+                                              | append,    |<-- append
+               |                                                       | write      |    jobs
+     write arbiter ==> AXI4 write  <===================================| tracker    |
+                                                                       +------------+
 ```
 
 ## Features
@@ -35,11 +36,11 @@ ring    | job queue   |<--end---|           |            | walker     |
 - AXI4-Lite register file with the full register map of `doc/interface.rst`,
   C header in `sw/bza_regs.h`.
 - Descriptor ring with doorbell and burst fetch, 64-entry job table, completion
-  ring with phase bit, interrupt coalescing by count and by timer, abort, counters
-  and first-error log.
+  ring with phase bit, records of one sequence in descriptor order, interrupt
+  coalescing by count and by timer, abort, counters and first-error log.
 - Scheduler that splits jobs into partitions of a programmable length, keeps four
-  partitions in the fetch path and holds jobs behind earlier appends of their
-  sequence.
+  partitions in the fetch path and holds jobs behind unreserved appends of their
+  sequence, with per-sequence append-failed flags.
 - Block-table walker with a translation cache whose lines serve only the job that
   filled them, block records sent ahead of their scale pairs, appended positions
   sent as bypass records, and table and scale faults that end the job.
@@ -49,6 +50,12 @@ ring    | job queue   |<--end---|           |            | walker     |
   per port whose slots are reused while their last rows are read, and
   token-ordered K and V streams with credits that take appended tokens from the
   bypass port. Read errors, faults and aborts end the partition with a kill token.
+- Append path: block-table and source reads, page scales of opened pages
+  (amax/448, floored to 2^-126), tail-page scale reads that wait for an older
+  job's scale write, exact E4M3 quantization with saturation counts, K, V and
+  scale writes, and a bypass buffer for four jobs. A 16-entry pending-write
+  tracker of address ranges holds younger jobs' reads of lines that are still
+  being written.
 - Query loader with double-buffered Q and the pre-scale factor.
 - Score array (32 x 128 BF16 x E4M3 products per cycle, carry-save trees and a
   Han-Carlson adder), online softmax with an integer reference maximum and a
@@ -61,29 +68,42 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 46 of 71 pass; the 25 others need the append path and are listed as known issues | all | `make test` |
-| unit testbenches | 8 of 8 pass | all | `make unit` |
-| numerics of the specification, zero-mean and positive V, 64 jobs each | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
-| split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics` |
+| top-level tests, CI list | @TBTESTS@ | all | `make test` |
+| unit testbenches | 10 of 10 pass | all | `make unit` |
+| formal proofs: write tracker (4 entries, 2 read checks), reorder buffer (8 slots) | both proved by k-induction | proved | `make formal` |
+| numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
+| numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | @NUMBLOCK@ | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
+| split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
-| row maximum moving mid-page | 3648 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 and ROWS=32 builds | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 4, ROWS=32 build | 0.761 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 and ROWS=32 builds | 0.721 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.379 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| row maximum moving mid-page | 3650 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | @DEC1@ tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 4, ROWS=32 build | @DEC4@ | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 and ROWS=32 builds | @SHORT1@ tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | @SHORT4@ tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants (30 one-line faults) | 25 killed, 3 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| mutants of the write tracker and append unit (6 one-line faults, M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
+| mutants, first draw (M01 to M30) | @MUT30@ | at most 2 waived in the whole table | `make mutants` |
+| mutants of the write tracker and append unit (M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
+| line and branch coverage of `rtl/` | @COV@ | 90%, every cover point | `make coverage` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
-cycles, RVALID withheld in 10% of cycles on each port). The decode-batch and
-short-job runs have the append flag set, as the targets require. The append path is
-not connected in this tree, so for these runs the fetch unit's bypass port was tied
-to ready with zero data. The jobs read positions L - n to L - 1 from that port
-instead of memory and fail their result checks, and the rates count the KV tokens
-read from memory. `doc/microarchitecture.rst` gives the fetch account of each run.
+cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
+the targets require, so every job writes its appended token and takes it by bypass.
+The rates count the KV tokens read from memory. Each perf test prints the read-port
+account of `doc/microarchitecture.rst` (Performance).
+
+Synthesis uses the stock OpenROAD flow for ASAP7 (Yosys with slang, RVT cells)
+and times the netlist before placement at the slow corner, 3.0 ns clock, on data
+pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. Each build
+is one target of `make synth`, which prints the same figures per instance. No path
+of these builds has negative slack.
+
+| Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
+|---|---|---|---|---|---|
+| query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth` (`synth-qload`) |
+| online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth` (`synth-softmax`) |
+| write-back `bza_wb`, 32 rows | 786,528 | 96,820 | 0 | +1.42 ns | `make synth` (`synth-wb`) |
 
 ## Layout
 
@@ -92,29 +112,35 @@ read from memory. `doc/microarchitecture.rst` gives the fetch account of each ru
 | `rtl/` | RTL, one module per file; `rtl/bza.f` lists the design, `rtl/bza_chk.f` the bound checkers |
 | `rtl/if/` | SystemVerilog interfaces between units |
 | `dv/tb/` | C++ Verilator harness, AXI memory model, software model and top-level tests |
-| `dv/sva/` | AXI and AXI4-Lite protocol checkers bound to the top |
+| `dv/sva/` | AXI and AXI4-Lite protocol checkers, the read-port account monitor and the test plan's cover points, bound to the top |
 | `dv/unit/` | unit testbenches |
 | `dv/model/` | transaction-level reference model |
 | `dv/numerics/` | float64 numerics check (NumPy, ml-dtypes) |
-| `dv/mutants/` | mutant table and scripts |
+| `dv/mutants/` | mutant table and scripts (deliberate test bugs, applied to copies only) |
+| `dv/coverage/` | coverage target and exclusions |
+| `formal/` | SymbiYosys proofs of the write tracker and the reorder buffer |
 | `doc/` | specification (`interface.rst`) and design documents |
 | `sw/bza_regs.h` | register and memory-format header for software |
-| `syn/` | unit timing scripts for the OpenROAD flow |
+| `syn/` | flow configuration, constraints and reports for the OpenROAD flow |
 | `model/` | Murphi models of the append ordering |
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab` and `make test`.
-It needs Verilator 5, slang, Yosys with `read_slang`, eqy, g++ and Python 3 with
-NumPy and ml-dtypes. `.ci/run` installs what is missing and runs it.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make test` and
+`make formal`. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys
+with Yices, eqy, g++ and Python 3 with NumPy and ml-dtypes. `.ci/run` installs what
+is missing and runs it.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build (ROWS 32 and 8) |
 | `make elab` | Yosys elaboration of the design at ROWS=2 checked for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, reference-model self-tests, numerics check, top-level tests, mutants |
+| `make formal` | SymbiYosys proofs of `doc/formal.rst` |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/testplan.rst` (outside CI) |
 | `make perf` | throughput runs (outside CI) |
 | `make model` | Murphi models of the append ordering (needs rumur, outside CI) |
+| `make synth` | synthesis of the query loader, softmax and write-back at 32 rows, with cells, area and macros per instance and slow-corner timing before placement; fails on negative slack (outside CI). `make synth-top SYNTH_ROWS=2` takes the top. |
 | `make timing-lane`, `timing-softmax`, `timing-score` | unit synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 
 `make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
@@ -122,46 +148,12 @@ default. The Verilator models are compiled at `-O1` by sub-makes that draw on th
 same pool, and every mutant is one job of it. The top-level harness starts its test
 processes outside the pool, so it runs half as many tests at once as the pool has
 jobs. Each unit testbench stops with an error when the unit shows no progress (a
-handshake, response or retirement) for 10,000 cycles. A mutant whose test is given as
-`tb:NAME` is run by building the ROWS=8 top-level model in its copy and running that one
-test. A mutant run that reaches the 900-second limit of the mutant script counts as a
-failure, not as a kill.
+handshake, response or retirement) for a bounded number of cycles. A mutant run
+that reaches the 900-second limit of the mutant script counts as a failure, not as
+a kill.
 
-`make ci` has not been timed to the end with this job pool. In one clean run on the
-8-core machine, while other builds kept its load average between 17 and 30, lint,
-elaboration, the reference-model tests and the numerics check had passed after 25
-minutes and the unit testbenches after 31 minutes. The two top-level models were
-built after 17 and 26 minutes, and the top-level tests gave the same results as
-before. The run was stopped after 50 minutes, with 22 of the 30 mutants run.
+@CITIME@
 
 ## Known issues
 
-- The append path and the write tracker are not built. Jobs with the append flag
-  attend over the memory contents of positions L - n to L - 1 without writing the
-  source tokens, and report append-committed 0. Every append test fails and is
-  listed in `dv/tests/cases/known_issues.list`.
-- Completion records of one sequence are not yet held in descriptor order.
-- Sustained read rate of the decode batch is 0.797 tokens per cycle against 0.90
-  (0.761 with four query tokens), and 0.721 against 0.75 for back-to-back 128-token
-  jobs (0.379 with four query tokens). With one query token, almost every idle R-channel cycle has all 8
-  reorder slots of its port taken, by bursts in their memory latency or by complete
-  bursts that wait for in-order consumption. The walker, scale reads and metadata
-  limit cost less than 1% of the idle cycles. With four query tokens, 41% of the
-  short jobs' idle cycles wait for query and drain credits, and 10% of the decode
-  batch's wait for scale pairs. The 0.90 target also equals the
-  whole port supply that the R-channel stalls leave, before any metadata is read.
-- The whole compute array and the full design have not been synthesized or
-  timed, and no layout has been run.
-- The NumPy float64 check runs over the reference model's outputs. The block's
-  outputs are compared byte for byte with the model and with a C++ float64
-  attention, but are not yet written as cases for the NumPy script.
-- Coverage and SymbiYosys proofs of the reorder buffer and write tracker are not
-  set up yet.
-- The time of `make ci` with the shared job pool has not been measured on an
-  unloaded machine or on two cores, and may still exceed the ten-minute aim. The
-  longest builds are the top-level models and the front-end unit testbench (about
-  25 MB of C++). The front-end testbench is built once more for each of its four
-  mutants, and the ROWS=8 model once more for each of the append unit's four mutants.
-- The partition combiner assumes that a started job's partitions reach it back to
-  back, which the scheduler guarantees, and the write-back unit retires partitions
-  in order, so a long combine delays later retirements.
+@KNOWN@
