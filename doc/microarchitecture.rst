@@ -354,12 +354,13 @@ Measured rates
 ~~~~~~~~~~~~~~
 
 The read rate is measured as :doc:`interface` defines it, by the perf tests of
-``make perf`` (``dv/tests/cases/perf.list``). In these runs the bypass port of the
-fetch unit was tied to ``k_ready`` high with zero data, in place of the append path,
-so every job read positions L - n to L - 1 from the bypass port, failed its result
-check and reported append-committed 0. The tracker check ports were tied to
-``hold`` low. The rates count KV tokens read from memory,
-which these runs read as the design will.
+``make perf`` (``dv/tests/cases/perf.list``). The tables below were measured on the
+fetch path alone, before the append path was connected: the bypass port of the
+fetch unit was tied to ``k_ready`` high with zero data, so every job took positions
+L - n to L - 1 from the bypass port, failed its result check and reported
+append-committed 0, and the tracker check ports were tied to ``hold`` low. The
+rates count KV tokens read from memory, which these runs read as the full design
+does. The figures of the full design follow them.
 
 .. list-table:: Read rate, tokens per cycle
    :header-rows: 1
@@ -474,3 +475,53 @@ in-order consumption. With four query tokens, the merge waits for query and drai
 credits in 41% of the idle cycles, because the query loader reads 128 beats of Q
 and the write-back unit writes 128 output beats for every job, and neither keeps
 pace with 128-token jobs.
+
+Full design
+~~~~~~~~~~~
+
+With the append path connected, every job of the throughput runs reads its source
+token, writes it and takes it by bypass. ``make perf`` then measures the following.
+
+.. list-table:: Read rate of the full design, tokens per cycle
+   :header-rows: 1
+   :widths: 40 14 12 10 24
+
+   * - Workload
+     - Build
+     - Rate
+     - Target
+     - Test in ``make perf``
+   * - decode batch, 64 sequences, 1K to 32K, n = 1
+     - ROWS=8
+     - 0.797
+     - 0.90
+     - ``perf_decode_batch_n1``
+   * - decode batch, 64 sequences, 1K to 32K, n = 4
+     - ROWS=32
+     - 0.758
+     - 0.90
+     - ``perf_decode_batch_n4``
+   * - 256 back-to-back 128-token jobs, n = 1
+     - ROWS=8, ROWS=32
+     - 0.604
+     - 0.75
+     - ``perf_short_jobs_n1``
+   * - 256 back-to-back 128-token jobs, n = 4
+     - ROWS=32
+     - 0.345
+     - 0.75
+     - ``perf_short_jobs_n4``
+
+The decode batch is nearly unchanged, because one appended token per job is a small part
+of its long contexts. The 128-token jobs lose 0.12 tokens per cycle. In their run
+with n = 1, 54% of the idle R-channel cycles report state 3: the four partitions of
+the fetch path are translated, and none retires, because the token merge waits for
+the oldest job's bypass tokens. Temporary probes in a copy of the design
+showed that a job's appended token is ready about 340 cycles after the append path
+takes it, on average over the run: its block-table entry arrives after about 150
+cycles, its tail-page scale pair, whose address needs that entry, after about 295,
+and the reciprocal and quantization take the rest. Each of these two metadata reads
+waits behind the KV reads of its port. Issuing the source read at the take instead
+of after the reservation was tried and measured 0.602, because the source data
+already arrives before the scale pair. With n = 4, 45% of the idle cycles of the
+128-token jobs wait for query and drain credits and 39% for reorder slots.

@@ -26,9 +26,10 @@ when the total line or branch coverage is below 90%, when a cover point of the
 table below is not hit, or when a test or testbench fails other than as a known
 issue.
 
-The figures below were measured by ``make coverage`` before the append path and
-the write tracker were built. Line points are Verilator's statement blocks, and
-branch points are the arms of every ``if`` and ``case``.
+The figures below were measured by ``make coverage`` on the design with the append
+path and the write tracker. Line points are Verilator's statement blocks, and
+branch points are the arms of every ``if`` and ``case``. The run failed on one
+cover point, as the last section says.
 
 .. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
    :header-rows: 1
@@ -36,6 +37,9 @@ branch points are the arms of every ``if`` and ``case``.
    * - Unit
      - Lines
      - Branches
+   * - append
+     - 165 of 167 (98.8%)
+     - 267 of 276 (96.7%)
    * - common
      - 2 of 2 (100%)
      - 4 of 4 (100%)
@@ -43,26 +47,26 @@ branch points are the arms of every ``if`` and ``case``.
      - 214 of 214 (100%)
      - 79 of 82 (96.3%)
    * - fetch
-     - 75 of 75 (100%)
-     - 156 of 156 (100%)
+     - 89 of 90 (98.9%)
+     - 198 of 198 (100%)
    * - front
-     - 149 of 149 (100%)
-     - 172 of 172 (100%)
+     - 161 of 161 (100%)
+     - 200 of 200 (100%)
    * - qload
      - 31 of 31 (100%)
      - 80 of 80 (100%)
    * - sched
-     - 49 of 49 (100%)
-     - 56 of 56 (100%)
+     - 53 of 53 (100%)
+     - 60 of 60 (100%)
    * - walk
-     - 61 of 61 (100%)
-     - 128 of 128 (100%)
+     - 64 of 64 (100%)
+     - 166 of 166 (100%)
    * - wb
      - 474 of 474 (100%)
      - 386 of 386 (100%)
    * - total
-     - 1055 of 1055 (100%)
-     - 1061 of 1064 (99.7%)
+     - 1253 of 1256 (99.8%)
+     - 1440 of 1452 (99.2%)
 
 Cover points
 ------------
@@ -76,10 +80,13 @@ reaches the point in ``make coverage``. Other tests may reach it as well.
    :header-rows: 1
    :widths: 25 50 25
 
-The append path and the write tracker are not built, so the table has no cover
-points for them yet: an opened page, a tail-scale read, a saturated element, an
-append that straddles two pages, a read held by the tracker, and the
-SOURCE_INVALID and DEPENDENCY statuses.
+The table has no cover points for the append path and the write tracker yet: an
+opened page, a tail-scale read, a saturated element, an append that straddles two
+pages, a read held by the tracker, and the SOURCE_INVALID and DEPENDENCY statuses.
+With the append path in the design, ``abort_commit_race`` no longer reaches the
+abort that races the record commit, so ``cp_abort_commit_race`` is not hit and
+``make coverage`` fails. The uncovered lines and branches of the append unit and
+the fetch path have not been examined yet.
 
 Not covered
 -----------

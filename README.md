@@ -68,24 +68,24 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | @TBTESTS@ | all | `make test` |
+| top-level tests, CI list | 84 of 84 pass | all | `make test` |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
 | formal proofs: write tracker (4 entries, 2 read checks), reorder buffer (8 slots) | both proved by k-induction | proved | `make formal` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
-| numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | @NUMBLOCK@ | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
+| numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
-| row maximum moving mid-page | 3650 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | @DEC1@ tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 4, ROWS=32 build | @DEC4@ | 0.90 | `perf_decode_batch_n4` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 and ROWS=32 builds | @SHORT1@ tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | @SHORT4@ tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| row maximum moving mid-page | 3435 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 4, ROWS=32 build | 0.758 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 and ROWS=32 builds | 0.604 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.345 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants, first draw (M01 to M30) | @MUT30@ | at most 2 waived in the whole table | `make mutants` |
+| mutants, first draw (M01 to M30) | 26 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
 | mutants of the write tracker and append unit (M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
-| line and branch coverage of `rtl/` | @COV@ | 90%, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` | lines 99.8% (1253 of 1256), branches 99.2% (1440 of 1452), 24 of 25 cover points; ROWS=8 build, the six ROWS=32 tests left out | 90%, every cover point | `make coverage` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
@@ -152,8 +152,52 @@ handshake, response or retirement) for a bounded number of cycles. A mutant run
 that reaches the 900-second limit of the mutant script counts as a failure, not as
 a kill.
 
-@CITIME@
+One `.ci/run` on a clean clone took 21 minutes 20 seconds on the 8-core machine
+while other builds and simulations kept its load average between 10 and 16. That
+run had the 30 mutants of the first draw and 81 top-level tests. The six mutants of
+the write tracker and append unit, each with its own ROWS=8 model build, and three
+top-level tests were added after it. `make ci` has not been timed on an idle
+machine or on two cores.
 
 ## Known issues
 
-@KNOWN@
+- Sustained read rate misses both targets. The decode batch reaches 0.797 tokens
+  per cycle against 0.90 (0.758 with four query tokens). Almost every idle R-channel
+  cycle then has all 8 reorder slots of its port taken, by bursts in their memory
+  latency or by complete bursts that wait for in-order consumption, and the 0.90
+  target also equals the whole port supply that the R-channel stalls leave before
+  any metadata is read. Back-to-back 128-token jobs reach 0.604 against 0.75
+  (0.345 with four query tokens). There the token merge waits for each job's
+  appended token, which is ready about 340 cycles after the job starts, because its
+  block-table read and then its tail-page scale read each wait behind KV reads;
+  with four query tokens, query and drain credits and reorder slots take most idle
+  cycles. `doc/microarchitecture.rst` (Performance) gives the account of each run.
+  The perf tests are in `dv/tests/cases/known_issues.list`.
+- The whole design has not been synthesized. `make synth-top` at 2 rows was stopped
+  after 78 minutes, while ABC mapped the flat 256-lane accumulator module of the PV
+  array and Yosys and ABC held 20 GB, and the top at 32 rows and the score array on
+  its own at 32 rows did not leave the front end in 20 and 33 minutes. The score
+  array, the PV array (its control fan-out to 4,096 lanes and the drain read mux),
+  the fetch path, walker, front, scheduler and append unit therefore have no
+  synthesis figures. No layout has been run.
+- `make coverage` is not part of `make ci`. It takes about 10 minutes on 4 jobs and
+  currently fails: `abort_commit_race` no longer reaches the abort that races the
+  record commit with the append path in, so cover point `cp_abort_commit_race` is
+  not hit. The test plan has no cover points for the append path yet, and the six
+  tests that need the ROWS=32 build are left out of coverage.
+- The write tracker is proved with four entries and two read check ports. At the
+  shipped 16 entries and 8 check ports the k-induction did not finish in 13
+  minutes. Progress (an entry or reorder slot is freed in bounded time) is not
+  proved.
+- When a job is marked by an older failed append while the append unit's write
+  address waits for the write arbiter, the append unit withdraws it before it is
+  accepted. The writer interface does not say whether that is allowed, and no test
+  has shown a fault from it.
+- The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
+  RAM macro, because the token merge looks it up combinationally.
+- `make ci` is not shown to meet the team's limit of 15 minutes on 8 cores: its
+  one timed run took 21 minutes on a loaded machine, before six mutants with their
+  own model builds were added, and it has not been timed on two cores.
+- The partition combiner assumes that a started job's partitions reach it back to
+  back, which the scheduler guarantees, and the write-back unit retires partitions
+  in order, so a long combine delays later retirements.
