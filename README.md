@@ -195,7 +195,7 @@ machine or on two cores.
   has shown a fault from it.
 - The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
   RAM macro, because the token merge looks it up combinationally.
-- `make ci` is not shown to meet the team's limit of 15 minutes on 8 cores: its
+- `make ci` is not shown to finish within 15 minutes on 8 cores. Its
   one timed run took 21 minutes on a loaded machine, before six mutants with their
   own model builds were added, and it has not been timed on two cores.
 - The partition combiner assumes that a started job's partitions reach it back to
