@@ -173,8 +173,8 @@ design before the append path was released.
        release lets the read go out, so the marked job reads a pair that was never
        written.
      - high
-     - The read hub answers a held request of a killed job with error beats and
-       never issues it.
+     - The read hub answers a held block-table, scale-pair, Q or scratch request
+       of a killed job with error beats and never issues it.
      - ``order_flag_before_release``, fetch unit testbench
    * - DR17
      - The specification said that a job ending with DEPENDENCY read no KV data,
