@@ -492,7 +492,7 @@ token, writes it and takes it by bypass. ``make perf`` then measures the followi
      - Target
      - Test in ``make perf``
    * - decode batch, 64 sequences, 1K to 32K, n = 1
-     - ROWS=8
+     - ROWS=8, ROWS=32
      - 0.797
      - 0.90
      - ``perf_decode_batch_n1``

@@ -76,7 +76,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
 | row maximum moving mid-page | 3435 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 and ROWS=32 builds | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
 | decode batch, n = 4, ROWS=32 build | 0.758 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, ROWS=8 and ROWS=32 builds | 0.604 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.345 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
@@ -152,12 +152,9 @@ handshake, response or retirement) for a bounded number of cycles. A mutant run
 that reaches the 900-second limit of the mutant script counts as a failure, not as
 a kill.
 
-One `.ci/run` on a clean clone took 21 minutes 20 seconds on the 8-core machine
-while other builds and simulations kept its load average between 10 and 16. That
-run had the 30 mutants of the first draw and 81 top-level tests. The six mutants of
-the write tracker and append unit, each with its own ROWS=8 model build, and three
-top-level tests were added after it. `make ci` has not been timed on an idle
-machine or on two cores.
+`.ci/run` on a clean clone of this tree passed in 15 minutes 24 seconds on the
+8-core machine, while one throughput simulation ran beside it. `make ci` has not
+been timed on two cores.
 
 ## Known issues
 
@@ -195,9 +192,9 @@ machine or on two cores.
   has shown a fault from it.
 - The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
   RAM macro, because the token merge looks it up combinationally.
-- `make ci` is not shown to finish within 15 minutes on 8 cores. Its
-  one timed run took 21 minutes on a loaded machine, before six mutants with their
-  own model builds were added, and it has not been timed on two cores.
+- `make ci` took 15 minutes 24 seconds on 8 cores with one other simulation
+  running, just over the limit of 15 minutes, and far over the ten-minute aim. It
+  has not been timed on two cores.
 - The partition combiner assumes that a started job's partitions reach it back to
   back, which the scheduler guarantees, and the write-back unit retires partitions
   in order, so a long combine delays later retirements.
