@@ -190,7 +190,11 @@ Writes
 Every writer owns one ``bza_axi_wr_if`` into the write arbiter in the write-back
 unit and uses its own fixed AWID (``WID_RESULT``, ``WID_COMPLETION``,
 ``WID_APPEND``). The arbiter grants whole bursts, keeps W beats in AW order and
-returns each B response to the writer with that ID.
+returns each B response to the writer with that ID. It registers a writer's address
+in the cycle of the grant, and ``awready`` is the grant itself, so a writer may
+withdraw an address that has not been granted. The append path does so for a job
+that a failed append has marked, because such a job sends no further write. Once an
+address is granted, its W beats must follow.
 
 Append path and write tracker
 -----------------------------

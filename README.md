@@ -186,10 +186,6 @@ been timed on two cores.
   shipped 16 entries and 8 check ports the k-induction did not finish in 13
   minutes. Progress (an entry or reorder slot is freed in bounded time) is not
   proved.
-- When a job is marked by an older failed append while the append unit's write
-  address waits for the write arbiter, the append unit withdraws it before it is
-  accepted. The writer interface does not say whether that is allowed, and no test
-  has shown a fault from it.
 - The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
   RAM macro, because the token merge looks it up combinationally.
 - `make ci` took 15 minutes 24 seconds on 8 cores with one other simulation
