@@ -28,8 +28,9 @@ issue.
 
 The figures below were measured by ``make coverage`` on the design with the append
 path and the write tracker. Line points are Verilator's statement blocks, and
-branch points are the arms of every ``if`` and ``case``. The run failed on one
-cover point, as the last section says.
+branch points are the arms of every ``if`` and ``case``. The run failed on three
+cover points and on seven tests that need the ROWS=32 build, as the next section
+says.
 
 .. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
    :header-rows: 1
@@ -80,13 +81,14 @@ reaches the point in ``make coverage``. Other tests may reach it as well.
    :header-rows: 1
    :widths: 25 50 25
 
-The table has no cover points for the append path and the write tracker yet: an
-opened page, a tail-scale read, a saturated element, an append that straddles two
-pages, a read held by the tracker, and the SOURCE_INVALID and DEPENDENCY statuses.
 With the append path in the design, ``abort_commit_race`` no longer reaches the
-abort that races the record commit, so ``cp_abort_commit_race`` is not hit and
-``make coverage`` fails. The uncovered lines and branches of the append unit and
-the fetch path have not been examined yet.
+abort that races the record commit, so ``cp_abort_commit_race`` is not hit.
+``cp_page_straddle`` and ``cp_write_held`` are not hit either. The tests named for
+them need the ROWS=32 build but are not listed in ``dv/coverage/skip.list``, so the
+ROWS=8 run reports them as failed and leaves their data out, and no other test of
+the run reaches the two points. ``make coverage`` fails on these three points. The
+uncovered lines and branches of the append unit and the fetch path have not been
+examined yet.
 
 Not covered
 -----------

@@ -32,7 +32,15 @@ module bza_cover
     input logic [NUM_PORTS-1:0]     port_full,
     input logic [NUM_PORTS-1:0]     error_last_beat,
     input logic                     max_moved,
-    input logic                     combine_start
+    input logic                     combine_start,
+
+    input logic                       append_take,
+    input logic                       append_opens,
+    input logic                       append_two_pages,
+    input logic                       tail_scale_read,
+    input logic                       saturated_beat,
+    input logic [NUM_READ_CHECKS-1:0] read_hold,
+    input logic                       write_hold
 );
 
   // completion status at the write response of the record
@@ -44,6 +52,8 @@ module bza_cover
   cp_status_write_error: cover property (@(posedge clk) done_valid && done_status == ST_WRITE_ERROR);
   cp_status_query_invalid: cover property (@(posedge clk) done_valid && done_status == ST_QUERY_INVALID);
   cp_status_aborted: cover property (@(posedge clk) done_valid && done_status == ST_ABORTED);
+  cp_status_source_invalid: cover property (@(posedge clk) done_valid && done_status == ST_SOURCE_INVALID);
+  cp_status_dependency: cover property (@(posedge clk) done_valid && done_status == ST_DEPENDENCY);
 
   // rings
   cp_cpl_ring_wrap: cover property (@(posedge clk) record_take && record_phase_flip);
@@ -67,6 +77,17 @@ module bza_cover
   cp_error_last_beat: cover property (@(posedge clk) disable iff (!rst_n) error_last_beat != '0);
   cp_max_moved: cover property (@(posedge clk) disable iff (!rst_n) max_moved);
   cp_combine: cover property (@(posedge clk) disable iff (!rst_n) combine_start);
+
+  // append path
+  cp_page_opened: cover property (@(posedge clk) disable iff (!rst_n) append_take && append_opens);
+  cp_page_straddle: cover property (@(posedge clk) disable iff (!rst_n) append_take && append_two_pages);
+  cp_tail_scale_read: cover property (@(posedge clk) disable iff (!rst_n) tail_scale_read);
+  cp_saturated: cover property (@(posedge clk) disable iff (!rst_n) saturated_beat);
+
+  // write tracker
+  cp_read_held: cover property (@(posedge clk) disable iff (!rst_n) read_hold != '0);
+  cp_kv_read_held: cover property (@(posedge clk) disable iff (!rst_n) read_hold[TRACK_CHECK_KV]);
+  cp_write_held: cover property (@(posedge clk) disable iff (!rst_n) write_hold);
 
   // reset
   cp_reset_mid_traffic: cover property (@(posedge clk) $fell(rst_n) && !$past(job_idle));

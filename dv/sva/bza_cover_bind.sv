@@ -35,5 +35,12 @@ bind bza_top bza_cover u_cover (
     .max_moved(compute.u_softmax.u_rows.in_valid && compute.u_softmax.u_rows.in_live[0] &&
                !compute.u_softmax.u_rows.start[0] &&
                compute.u_softmax.u_rows.ceiling[0] > compute.u_softmax.u_rows.max_q[0]),
-    .combine_start(wb.comb_start)
+    .combine_start(wb.comb_start),
+    .append_take(append.take_valid),
+    .append_opens(append.take_info.has_open),
+    .append_two_pages(append.take_info.two_pages),
+    .tail_scale_read(meta[META_REQ_APPEND_SCALE].req_valid && meta[META_REQ_APPEND_SCALE].req_ready),
+    .saturated_beat(append.quant.out_valid && append.quant.beat_saturations != '0),
+    .read_hold(tracker.read_hold),
+    .write_hold(track_write.valid && track_write.hold)
 );
