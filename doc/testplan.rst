@@ -29,8 +29,9 @@ issue.
 The figures below were measured by ``make coverage`` on the design with the append
 path and the write tracker. Line points are Verilator's statement blocks, and
 branch points are the arms of every ``if`` and ``case``. The run failed on three
-cover points and on seven tests that need the ROWS=32 build, as the next section
-says.
+cover points, as the next section says. It also ran seven tests that need the
+ROWS=32 build, which failed there and have since been added to
+``dv/coverage/skip.list``.
 
 .. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
    :header-rows: 1
@@ -84,9 +85,9 @@ reaches the point in ``make coverage``. Other tests may reach it as well.
 With the append path in the design, ``abort_commit_race`` no longer reaches the
 abort that races the record commit, so ``cp_abort_commit_race`` is not hit.
 ``cp_page_straddle`` and ``cp_write_held`` are not hit either. The tests named for
-them need the ROWS=32 build but are not listed in ``dv/coverage/skip.list``, so the
-ROWS=8 run reports them as failed and leaves their data out, and no other test of
-the run reaches the two points. ``make coverage`` fails on these three points. The
+them need the ROWS=32 build, which the coverage run does not build, and no test of
+the ROWS=8 run reaches the two points. ``make coverage`` fails on these three
+points. The
 uncovered lines and branches of the append unit and the fetch path have not been
 examined yet.
 

@@ -85,7 +85,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
 | mutants, first draw (M01 to M30) | 26 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
 | mutants of the write tracker and append unit (M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
-| line and branch coverage of `rtl/` | lines 99.8% (1253 of 1256), branches 99.2% (1440 of 1452), 24 of 25 cover points; ROWS=8 build, the six ROWS=32 tests left out | 90%, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` | lines 99.8% (1253 of 1256), branches 99.2% (1440 of 1452), 31 of 34 cover points; ROWS=8 build, the tests that need ROWS=32 left out | 90%, every cover point | `make coverage` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
@@ -178,10 +178,11 @@ been timed on two cores.
   the fetch path, walker, front, scheduler and append unit therefore have no
   synthesis figures. No layout has been run.
 - `make coverage` is not part of `make ci`. It takes about 10 minutes on 4 jobs and
-  currently fails: `abort_commit_race` no longer reaches the abort that races the
-  record commit with the append path in, so cover point `cp_abort_commit_race` is
-  not hit. The test plan has no cover points for the append path yet, and the six
-  tests that need the ROWS=32 build are left out of coverage.
+  currently fails on three cover points: `abort_commit_race` no longer reaches the
+  abort that races the record commit with the append path in
+  (`cp_abort_commit_race`), and a page-straddling append and a held append write
+  (`cp_page_straddle`, `cp_write_held`) are reached only by tests that need the
+  ROWS=32 build, which the coverage run leaves out.
 - The write tracker is proved with four entries and two read check ports. At the
   shipped 16 entries and 8 check ports the k-induction did not finish in 13
   minutes. Progress (an entry or reorder slot is freed in bounded time) is not
