@@ -153,8 +153,10 @@ that reaches the 900-second limit of the mutant script counts as a failure, not 
 a kill.
 
 `.ci/run` on a clean clone of this tree passed in 15 minutes 24 seconds on the
-8-core machine, while one throughput simulation ran beside it. `make ci` has not
-been timed on two cores.
+8-core machine, while one throughput simulation ran beside it. Under
+`taskset -c 0,1` (two cores), a clean run had passed lint, elaboration and the 84
+top-level tests, and had run 25 of the 36 mutants, after 45 minutes, when it was
+stopped. It was not timed to the end.
 
 ## Known issues
 
@@ -190,8 +192,8 @@ been timed on two cores.
 - The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
   RAM macro, because the token merge looks it up combinationally.
 - `make ci` took 15 minutes 24 seconds on 8 cores with one other simulation
-  running, just over the limit of 15 minutes, and far over the ten-minute aim. It
-  has not been timed on two cores.
+  running, just over the limit of 15 minutes, and far over the ten-minute aim. The
+  two-core run was stopped after 45 minutes, about two thirds through.
 - The partition combiner assumes that a started job's partitions reach it back to
   back, which the scheduler guarantees, and the write-back unit retires partitions
   in order, so a long combine delays later retirements.
