@@ -160,6 +160,15 @@ SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
 SYNTH_qload_TOP := bza_qload
 SYNTH_softmax_TOP := bza_softmax
 SYNTH_wb_TOP := bza_wb
+SYNTH_score_TOP := bza_score
+SYNTH_pv_TOP := bza_pv
+SYNTH_fetch_TOP := bza_fetch
+SYNTH_front_TOP := bza_front
+SYNTH_sched_TOP := bza_sched
+SYNTH_sched_PARAMS := RESERVE_AT_ISSUE 0
+SYNTH_walk_TOP := bza_walker
+SYNTH_append_TOP := bza_append
+SYNTH_tracker_TOP := bza_tracker
 SYNTH_FILES = $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza.f)
 
 synth:
