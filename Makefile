@@ -15,7 +15,7 @@ MUTANT_IDS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" 'NR > 1 && (units ==
 # compiles in about half the time of Verilator's default -Os, and the benches run no slower.
 UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf synth formal clean \
+.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf soak synth formal clean \
   $(addprefix lint-rows,$(SHIPPED_ROWS)) $(addprefix unit-,$(UNITS)) $(addprefix mutant-,$(MUTANT_IDS))
 
 all: ci
@@ -90,6 +90,10 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 
 perf:
 	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) tb-perf
+
+# randomized workloads over the seeds of dv/tests/cases/soak.list, outside CI
+soak:
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) tb-soak
 
 # ordering models, outside CI
 model:

@@ -1,13 +1,13 @@
 COV_BUILD ?= $(BUILD)/coverage
-COV_ROWS ?= 8
 COV_JOBS ?= $(shell nproc)
 COV_PARALLEL ?= 4
 COV_BUILD_JOBS ?= 2
 COV_TARGET ?= 90
 COV_CASES ?= dv/tests/cases
 COV_UNITS := $(notdir $(wildcard dv/unit/*))
-COV_TB := $(COV_BUILD)/tb/Vbza_top
-COV_LIST := $(COV_BUILD)/tests.list
+COV_ROWS := 8 32
+COV_TBS := $(foreach rows,$(COV_ROWS),$(COV_BUILD)/rows$(rows)/Vbza_top)
+COV_LISTS := $(foreach rows,$(COV_ROWS),$(COV_BUILD)/rows$(rows).list)
 
 COV_VFLAGS := --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
   --coverage-line --coverage-user -j $(COV_BUILD_JOBS) rtl/lint.vlt dv/coverage/waivers.vlt
@@ -21,15 +21,15 @@ COV_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' -o
 COV_TB_SRCS := $(wildcard dv/tb/*.cpp) $(shell grep -L 'int main' $(wildcard dv/model/*.cpp))
 COV_TB_DEPS := $(COV_RTL_DEPS) $(COV_TB_SRCS) $(wildcard dv/tb/*.h dv/model/*.h dv/sva/*.sv)
 
-.PHONY: coverage coverage-build coverage-runs coverage-run-tb coverage-clean $(addprefix coverage-run-unit-,$(COV_UNITS))
+.PHONY: coverage coverage-build coverage-runs $(addprefix coverage-run-tb,$(COV_ROWS)) coverage-clean $(addprefix coverage-run-unit-,$(COV_UNITS))
 
-# top-level harness with the bound checkers and the test plan's cover points
+# top-level harness with the bound checkers and the test plan's cover points, one build per shipped ROWS
 # Verilator leaves an unchanged binary untouched, so the rules touch it to keep it newer than its sources.
-$(COV_TB): $(COV_TB_DEPS)
+$(COV_BUILD)/rows%/Vbza_top: $(COV_TB_DEPS)
 	@mkdir -p $(@D)
-	@echo "coverage: verilator bza_top ROWS=$(COV_ROWS)"
+	@echo "coverage: verilator bza_top ROWS=$*"
 	@$(VERILATOR) --cc --exe --build $(COV_VFLAGS) --trace-fst --unroll-count 4 --top-module bza_top \
-	  -GROWS=$(COV_ROWS) -CFLAGS -DBZA_ROWS=$(COV_ROWS) \
+	  -GROWS=$* -CFLAGS -DBZA_ROWS=$* \
 	  -CFLAGS -I$(abspath dv/tb) -CFLAGS -I$(abspath dv/model) -Mdir $(@D) -o Vbza_top \
 	  -f rtl/bza.f -f rtl/bza_chk.f $(wildcard dv/sva/*.sv) $(abspath $(COV_TB_SRCS)) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
@@ -53,20 +53,23 @@ $(foreach u,$(COV_UNITS),$(eval $(call coverage_unit_rule,$(u))))
 
 COV_UNIT_BINS := $(foreach u,$(COV_UNITS),$(COV_BUILD)/unit/$(u)/tb_$(u))
 
-# every test of the CI list once, without the ones that need a larger build
-$(COV_LIST): $(COV_CASES)/ci.list dv/coverage/skip.list
-	@mkdir -p $(@D)
-	@sed 's/#.*//' $< | awk 'NF { print $$1 }' | sort -u | grep -v -x -F -f <(awk '!/^#/ && NF { print $$1 }' dv/coverage/skip.list) > $@
+# every test of the CI list once, on the smallest build that it fits
+$(COV_BUILD)/rows%.list: $(COV_CASES)/ci.list $(COV_BUILD)/rows8/Vbza_top
+	@$(COV_BUILD)/rows8/Vbza_top +tests | awk -v rows=$* 'NR == FNR { if ($$2 == rows) fits[$$1] = 1; next } \
+	  { sub(/#.*/, "") } NF && fits[$$1] && !seen[$$1]++ { print $$1 }' - $< > $@
 
-coverage-build: $(COV_TB) $(COV_UNIT_BINS) $(COV_LIST)
+coverage-build: $(COV_TBS) $(COV_UNIT_BINS) $(COV_LISTS)
 
 # runs, each writing its own data files
-coverage-run-tb: $(COV_TB) $(COV_LIST)
-	@echo "coverage: top-level tests"
-	@$(COV_TB) +list=$(COV_LIST) +known=$(COV_CASES)/known_issues.list +rows8=$(COV_TB) +jobs=$(COV_JOBS) \
-	  +logs=$(COV_BUILD)/logs +verilator+coverage+file+$(COV_BUILD)/dat/tb.dat
+define coverage_tb_rule
+coverage-run-tb$(1): $(COV_BUILD)/rows$(1)/Vbza_top $(COV_BUILD)/rows$(1).list
+	@echo "coverage: top-level tests, ROWS=$(1)"
+	@$$< +list=$(COV_BUILD)/rows$(1).list +known=$(COV_CASES)/known_issues.list +jobs=$(COV_JOBS) \
+	  +logs=$(COV_BUILD)/logs +verilator+coverage+file+$(COV_BUILD)/dat/rows$(1).dat
+endef
+$(foreach rows,$(COV_ROWS),$(eval $(call coverage_tb_rule,$(rows))))
 
-coverage-runs: coverage-run-tb $(addprefix coverage-run-unit-,$(COV_UNITS))
+coverage-runs: $(addprefix coverage-run-tb,$(COV_ROWS)) $(addprefix coverage-run-unit-,$(COV_UNITS))
 
 # builds and runs go in parallel up to COV_PARALLEL at a time; a failed run still lets the report show
 coverage:

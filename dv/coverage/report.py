@@ -15,14 +15,16 @@ def fields(record):
 
 
 def passing(logs):
-    names = []
+    # a log is NAME.BUILD.log, and its run wrote BUILD_NAME.dat
+    runs = []
     for log in sorted(logs.glob("*.log")):
         results = [line for line in log.read_text(errors="replace").splitlines() if line.startswith("RESULT ")]
         if results and results[-1] == "RESULT PASS":
-            names.append(log.name.split(".")[0])
+            name, build = log.name.split(".")[:2]
+            runs.append(f"{build}_{name}")
         else:
             print(f"coverage: {log.name} did not pass, its data is left out")
-    return names
+    return runs
 
 
 def normalize(source, target):
@@ -61,7 +63,7 @@ def main():
     args = parser.parse_args()
 
     data = args.build / "dat"
-    inputs = [data / f"tb_{name}.dat" for name in passing(args.build / "logs")]
+    inputs = [data / f"{run}.dat" for run in passing(args.build / "logs")]
     inputs += [data / f"unit_{name}.dat" for name in args.units]
     missing = [str(path) for path in inputs if not path.exists()]
     if missing:

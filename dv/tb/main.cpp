@@ -1,6 +1,7 @@
 #include <fcntl.h>
 #include <signal.h>
 #include <spawn.h>
+#include <sys/resource.h>
 #include <sys/stat.h>
 #include <sys/wait.h>
 #include <unistd.h>
@@ -139,6 +140,7 @@ int run_one(const Args &args, int argc, char **argv) {
 struct Entry {
   std::string name;
   bool rows8 = false;
+  std::string seed;
   std::string known;
 };
 
@@ -156,8 +158,13 @@ std::vector<Entry> read_list(const std::string &path) {
     std::istringstream words(line);
     Entry entry;
     if (!(words >> entry.name)) continue;
-    std::string build;
-    if (words >> build) entry.rows8 = build == "rows8";
+    std::string word;
+    while (words >> word) {
+      if (word == "rows8")
+        entry.rows8 = true;
+      else if (word.rfind("seed=", 0) == 0)
+        entry.seed = word.substr(5);
+    }
     entries.push_back(entry);
   }
   return entries;
@@ -225,9 +232,11 @@ int run_list(const Args &args) {
       const Entry &entry = entries[next];
       const std::string binary = entry.rows8 ? args.rows8_binary : self;
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
-      const std::string log = args.log_dir + "/" + entry.name + "." + build + ".log";
+      const std::string run = entry.seed.empty() ? entry.name : entry.name + "." + entry.seed;
+      const std::string log = args.log_dir + "/" + run + "." + build + ".log";
       std::vector<std::string> child_args = {binary, "+test=" + entry.name, "+verilator+rand+reset+2",
                                              "+numerics=" + args.numerics_dir};
+      if (!entry.seed.empty()) child_args.push_back("+seed=" + entry.seed);
       for (const auto &option : args.forward) child_args.push_back(option);
       std::vector<char *> argv;
       for (auto &arg : child_args) argv.push_back(arg.data());
@@ -258,6 +267,7 @@ int run_list(const Args &args) {
       }
       const Entry &entry = entries[child.entry];
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
+      const std::string shown = entry.seed.empty() ? entry.name : entry.name + " seed " + entry.seed;
       std::string result;
       bool pass = false;
       if (done == 0) {
@@ -276,13 +286,13 @@ int run_list(const Args &args) {
       snprintf(timing, sizeof timing, "%.1f s", seconds);
       std::string line;
       if (pass) {
-        line = "PASS  " + entry.name + " [" + build + "] " + timing;
+        line = "PASS  " + shown + " [" + build + "] " + timing;
         if (!entry.known.empty()) line += " (listed as a known issue, now passes)";
       } else if (!entry.known.empty()) {
-        line = "KNOWN " + entry.name + " [" + build + "] " + timing + ": " + result + " (known issue: " +
+        line = "KNOWN " + shown + " [" + build + "] " + timing + ": " + result + " (known issue: " +
                entry.known + ")";
       } else {
-        line = "FAIL  " + entry.name + " [" + build + "] " + timing + ": " + result + " (log " + child.log + ")";
+        line = "FAIL  " + shown + " [" + build + "] " + timing + ": " + result + " (log " + child.log + ")";
       }
       printf("%s\n", line.c_str());
       fflush(stdout);
@@ -303,6 +313,10 @@ int run_list(const Args &args) {
     }
 
   printf("%d passed, %d failed\n", passed, failed);
+  rusage usage{};
+  getrusage(RUSAGE_CHILDREN, &usage);
+  printf("test processes used %.0f s of CPU\n", static_cast<double>(usage.ru_utime.tv_sec + usage.ru_stime.tv_sec) +
+                                                      1e-6 * static_cast<double>(usage.ru_utime.tv_usec + usage.ru_stime.tv_usec));
   if (known_failed > 0) printf("%d known issues failed as listed\n", known_failed);
   return failed == 0 ? 0 : 1;
 }
@@ -313,7 +327,7 @@ int main(int argc, char **argv) {
   setvbuf(stdout, nullptr, _IOLBF, 0);
   const Args args = parse(argc, argv);
   if (args.list_tests) {
-    for (const auto &test : tb::registry()) printf("%s\n", test.name.c_str());
+    for (const auto &test : tb::registry()) printf("%s %d\n", test.name.c_str(), test.min_rows);
     return 0;
   }
   if (!args.test.empty()) return run_one(args, argc, argv);

@@ -160,6 +160,15 @@ const Job *Scoreboard::find(uint16_t index) const {
   return nullptr;
 }
 
+void Scoreboard::allow_status(uint16_t index, uint8_t status) {
+  const auto found = active_.find(index);
+  if (found == active_.end()) TB_FATAL("testbench: job %u is not pending", index);
+  Job &job = *found->second;
+  auto &allowed = job.expect.status;
+  if (allowed.empty() && job.model_ran) allowed.push_back(job.model.status);
+  if (std::find(allowed.begin(), allowed.end(), status) == allowed.end()) allowed.push_back(status);
+}
+
 void Scoreboard::add_region(uint64_t lo, uint64_t hi, Job *job, Kind kind) {
   // buffers of jobs that have ended may be handed to new jobs
   auto it = regions_.upper_bound(lo);

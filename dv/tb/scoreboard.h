@@ -76,6 +76,8 @@ class Scoreboard : public AxiObserver {
   bool all_done() const { return active_.empty(); }
   size_t pending() const { return active_.size(); }
   const Job *find(uint16_t index) const;
+  // a further status that a race of the test makes legal for a pending job, beside the model's
+  void allow_status(uint16_t index, uint8_t status);
   const std::vector<const Job *> &finished() const { return order_; }
   bza_model::SequenceState &sequences() { return sequences_; }
 

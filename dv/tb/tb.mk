@@ -30,7 +30,7 @@ TB_NUMERICS := $(TB_BUILD)/numerics
 TB_RUN_FLAGS := +known=$(TB_CASES)/known_issues.list +rows8=$(TB_BIN8) +jobs=$(TB_JOBS) +logs=$(TB_BUILD)/logs \
   +numerics=$(TB_NUMERICS)
 
-.PHONY: tb-build tb-test tb-perf tb-run tb-clean
+.PHONY: tb-build tb-test tb-perf tb-soak tb-run tb-clean
 
 $(TB_BUILD)/rows%/Vbza_top: $(TB_DEPS)
 	@mkdir -p $(@D)
@@ -49,6 +49,9 @@ tb-test: tb-build
 tb-perf: tb-build
 	$(TB_BIN32) +list=$(TB_CASES)/perf.list $(TB_RUN_FLAGS) +timeout=14400
 
+tb-soak: tb-build
+	$(TB_BIN32) +list=$(TB_CASES)/soak.list $(TB_RUN_FLAGS) +logs=$(TB_BUILD)/soak +timeout=3600
+
 tb-run: $(TB_BUILD)/rows$(or $(ROWS),32)/Vbza_top
 	$< +test=$(TEST) +verilator+rand+reset+2 $(if $(SEED),+seed=$(SEED)) $(if $(TRACE),+trace)
 
@@ -57,10 +60,11 @@ tb-clean:
 
 # short names when this file is the makefile
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/tb/tb.mk)
-.PHONY: build test perf run clean
+.PHONY: build test perf soak run clean
 build: tb-build
 test: tb-test
 perf: tb-perf
+soak: tb-soak
 run: tb-run
 clean: tb-clean
 endif
