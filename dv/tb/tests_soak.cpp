@@ -261,15 +261,19 @@ TB_TEST(soak_random, 0x5EED0A01, 8) {
     }
   }
 
-  // aborts: any decode job, and the last job of a chain, so that an abort fails no append with younger jobs
-  for (auto &sequence : sequences)
+  // Aborts go to any job of a decode sequence and to one job of a chain. An abort of an append before its
+  // reservation fails the younger jobs of the chain, which are then checked against the committed bit.
+  for (auto &sequence : sequences) {
+    bool chain_abort = false;
     for (size_t j = 0; j < sequence.jobs.size(); j++) {
-      const bool eligible = !sequence.appends || j + 1 == sequence.jobs.size();
-      if (eligible && rng.chance(0.1)) {
-        sequence.jobs[j].abort = true;
-        sequence.jobs[j].abort_delay = rng.range(0, 4000);
-      }
+      if (!rng.chance(0.1) || chain_abort) continue;
+      PlannedJob &job = sequence.jobs[j];
+      if (sequence.appends && (job.fault != JobFault::None || job.append_fault != AppendFault::None)) continue;
+      job.abort = true;
+      job.abort_delay = rng.range(0, 4000);
+      chain_abort = sequence.appends;
     }
+  }
 
   // pages, with leading pages shared between clean decode sequences
   for (size_t s = 0; s < sequences.size(); s++) {
@@ -340,6 +344,7 @@ TB_TEST(soak_random, 0x5EED0A01, 8) {
 
   int submitted = 0;
   int unannounced = 0;
+  std::vector<std::vector<uint16_t>> indices(sequences.size());
   for (size_t s : order) {
     const PlannedJob &plan = sequences[s].jobs[next[s]++];
     const Sequence &sequence = env.work.seq(plan.seq);
@@ -440,6 +445,12 @@ TB_TEST(soak_random, 0x5EED0A01, 8) {
       bench.sb.allow_status(index, kAborted);
       aborts.emplace(bench.cycle() + plan.abort_delay, index);
     }
+    indices[s].push_back(index);
+    for (size_t older = 0; older + 1 < next[s]; older++)
+      if (sequences[s].jobs[older].abort && sequences[s].jobs[older].append) {
+        bench.sb.allow_status(index, kDependency);
+        break;
+      }
     // a full ring of unannounced descriptors would never drain
     if (++unannounced >= (1 << bench.sw.rings.desc_log2) || rng.chance(0.4)) {
       bench.sw.doorbell();
@@ -475,6 +486,25 @@ TB_TEST(soak_random, 0x5EED0A01, 8) {
   check_counter(bench, reg::kReadErrors, read_errors, "read errors");
   check_counter(bench, reg::kWriteErrors, write_errors, "write errors");
   check_counter(bench, reg::kSaturations, saturations, "saturations");
+  // an append failed by its abort fails every younger job of the chain, and one that went on fails none
+  for (size_t s = 0; s < sequences.size(); s++) {
+    bool append_faults = false;
+    for (const auto &plan : sequences[s].jobs) append_faults = append_faults || plan.append_fault != AppendFault::None;
+    for (size_t j = 0; j < indices[s].size() && !append_faults; j++) {
+      const PlannedJob &plan = sequences[s].jobs[j];
+      const Job *job = bench.sb.find(indices[s][j]);
+      if (!plan.abort || !plan.append || !job || !job->done || job->record.status != kAborted) continue;
+      const bool failed_append = !job->record.committed();
+      for (size_t y = j + 1; y < indices[s].size(); y++) {
+        const Job *younger = bench.sb.find(indices[s][y]);
+        if (!younger || !younger->done) continue;
+        const bool dependent = younger->record.status == kDependency;
+        TB_CHECK(dependent == failed_append, "job %u ended %s after the aborted append of job %u (committed %d)",
+                 younger->index, status_name(younger->record.status), job->index, failed_append ? 0 : 1);
+      }
+    }
+  }
+
   const uint32_t taken = bench.read(reg::counter(reg::kAborts));
   TB_CHECK(taken >= aborted && taken <= static_cast<uint32_t>(abort_writes),
            "abort counter %u outside [%u, %d]: records ABORTED and abort writes", taken, aborted, abort_writes);
