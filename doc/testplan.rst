@@ -10,28 +10,29 @@ reached.
 Coverage
 --------
 
-``make coverage`` builds the ROWS=8 harness and every unit testbench with Verilator
-line and branch coverage (``--coverage-line``) and with the cover points
-(``--coverage-user``). It runs every test of the CI list once on the ROWS=8
-harness and every unit testbench with seed 1, and merges the data of the runs that
-passed with ``verilator_coverage``. Tests that fail as known issues still run, but
-their data is left out. Tests that need the ROWS=32 build are not run and are
-listed with their reason in ``dv/coverage/skip.list``.
+``make coverage`` builds the harness at ROWS=8 and at ROWS=32 and every unit
+testbench with Verilator line and branch coverage (``--coverage-line``) and with the
+cover points (``--coverage-user``). It runs every test of the CI list once, on the
+ROWS=8 harness when the test fits that build and on the ROWS=32 harness otherwise,
+and every unit testbench with seed 1. The harness itself reports the smallest build
+of each test (``+tests``), so the split needs no list of its own. The data of the
+runs that passed is merged with ``verilator_coverage``. Tests that fail as known
+issues still run, but their data is left out.
 
 A line or branch point is counted once per module and source position, so it is
-covered when any instance of its module reaches it in any test or testbench. Only
-files under ``rtl/`` are counted, and the bound checkers are excluded. Every
-exclusion is made in ``dv/coverage/waivers.vlt`` with its reason. The target fails
-when the total line or branch coverage is below 90%, when a cover point of the
-table below is not hit, or when a test or testbench fails other than as a known
-issue.
+covered when any instance of its module reaches it in any test or testbench, in
+either build. Only files under ``rtl/`` are counted, and the bound checkers are
+excluded. Every exclusion is made in ``dv/coverage/waivers.vlt`` with its reason.
+The target fails when the total line or branch coverage is below 90%, when a cover
+point of the table below is not hit, or when a test or testbench fails other than
+as a known issue.
 
-The figures below were measured by ``make coverage`` on the design with the append
-path and the write tracker. Line points are Verilator's statement blocks, and
-branch points are the arms of every ``if`` and ``case``. The run failed on three
-cover points, as the next section says. It also ran seven tests that need the
-ROWS=32 build, which failed there and have since been added to
-``dv/coverage/skip.list``.
+The figures below were measured by ``make coverage COV_PARALLEL=2 COV_JOBS=1
+COV_BUILD_JOBS=1``, which runs at most two processes at a time, on the design with
+the append path and the write tracker. Line points are Verilator's statement
+blocks, and branch points are the arms of every ``if`` and ``case``. The run passed,
+with all 34 cover points hit, in 25 minutes on the shared 8-core machine. It ran 71
+top-level tests on the ROWS=8 harness and 13 on the ROWS=32 harness, all passing.
 
 .. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
    :header-rows: 1
@@ -41,7 +42,7 @@ ROWS=32 build, which failed there and have since been added to
      - Branches
    * - append
      - 165 of 167 (98.8%)
-     - 267 of 276 (96.7%)
+     - 271 of 276 (98.2%)
    * - common
      - 2 of 2 (100%)
      - 4 of 4 (100%)
@@ -68,7 +69,7 @@ ROWS=32 build, which failed there and have since been added to
      - 386 of 386 (100%)
    * - total
      - 1253 of 1256 (99.8%)
-     - 1440 of 1452 (99.2%)
+     - 1444 of 1452 (99.4%)
 
 Cover points
 ------------
@@ -82,14 +83,15 @@ reaches the point in ``make coverage``. Other tests may reach it as well.
    :header-rows: 1
    :widths: 25 50 25
 
-With the append path in the design, ``abort_commit_race`` no longer reaches the
-abort that races the record commit, so ``cp_abort_commit_race`` is not hit.
-``cp_page_straddle`` and ``cp_write_held`` are not hit either. The tests named for
-them need the ROWS=32 build, which the coverage run does not build, and no test of
-the ROWS=8 run reaches the two points. ``make coverage`` fails on these three
-points. The
-uncovered lines and branches of the append unit and the fetch path have not been
-examined yet.
+``abort_commit_race`` first sweeps the abort one cycle at a time across the record
+commit and then repeats the three delays around every point where the outcome
+turns from ABORTED to OK, because the schedule of one job can differ from the next
+by a cycle. ``cp_page_straddle`` needs two or more query tokens and so is reached
+only on the ROWS=32 harness. ``cp_write_held`` is also reached on the ROWS=8 harness
+by ``append_rewrite_one_token`` and ``append_rewrite_opened_page``, in which a
+one-token append rewrites the position of an older append whose writes are answered
+late. The uncovered lines and branches of the append unit and the fetch path have
+not been examined yet.
 
 Not covered
 -----------

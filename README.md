@@ -85,7 +85,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
 | mutants, first draw (M01 to M30) | 26 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
 | mutants of the write tracker and append unit (M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
-| line and branch coverage of `rtl/` | lines 99.8% (1253 of 1256), branches 99.2% (1440 of 1452), 31 of 34 cover points; ROWS=8 build, the tests that need ROWS=32 left out | 90%, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` | lines 99.8% (1253 of 1256), branches 99.4% (1444 of 1452), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
@@ -138,6 +138,7 @@ is missing and runs it.
 | `make test` | unit testbenches, reference-model self-tests, numerics check, top-level tests, mutants |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/testplan.rst` (outside CI) |
+| `make soak` | randomized workloads over the seeds of `dv/tests/cases/soak.list` on both builds (outside CI) |
 | `make perf` | throughput runs (outside CI) |
 | `make model` | Murphi models of the append ordering (needs rumur, outside CI) |
 | `make synth` | synthesis of the query loader, softmax and write-back at 32 rows, with cells, area and macros per instance and slow-corner timing before placement; fails on negative slack (outside CI). `make synth-top SYNTH_ROWS=2` takes the top. |
@@ -179,12 +180,8 @@ stopped. It was not timed to the end.
   array, the PV array (its control fan-out to 4,096 lanes and the drain read mux),
   the fetch path, walker, front, scheduler and append unit therefore have no
   synthesis figures. No layout has been run.
-- `make coverage` is not part of `make ci`. It takes about 10 minutes on 4 jobs and
-  currently fails on three cover points: `abort_commit_race` no longer reaches the
-  abort that races the record commit with the append path in
-  (`cp_abort_commit_race`), and a page-straddling append and a held append write
-  (`cp_page_straddle`, `cp_write_held`) are reached only by tests that need the
-  ROWS=32 build, which the coverage run leaves out.
+- `make coverage` is not part of `make ci`, because on its own it took 25 minutes
+  with at most two processes at a time on the shared 8-core machine.
 - The write tracker is proved with four entries and two read check ports. At the
   shipped 16 entries and 8 check ports the k-induction did not finish in 13
   minutes. Progress (an entry or reorder slot is freed in bounded time) is not
