@@ -27,7 +27,8 @@ uint8_t AxiMemory::read_resp(uint64_t lo, uint64_t hi, bool write) const {
 }
 
 bool AxiMemory::any_error(uint64_t addr, size_t len, bool write) const {
-  return read_resp(addr, addr + len, write) != kRespOkay;
+  const uint8_t resp = read_resp(addr, addr + len, write);
+  return resp == kRespSlverr || resp == kRespDecerr;
 }
 
 int AxiMemory::draw_latency(Rng &rng, uint64_t lo, uint64_t hi) const {
@@ -329,7 +330,7 @@ void AxiMemory::apply_beat(WriteBurst &burst, const uint8_t *data, uint64_t stro
              burst.len + 1, static_cast<unsigned long long>(burst.addr));
   if (final_beat || last) {
     burst.done = true;
-    if (burst.resp == kRespOkay) {
+    if (burst.resp == kRespOkay || burst.resp == kRespExokay) {
       for (size_t b = 0; b < burst.held.size(); b++) {
         uint64_t held_strobe;
         std::memcpy(&held_strobe, burst.held[b].data() + kBeatBytes, 8);
