@@ -109,3 +109,82 @@ Not covered
    * - ``bza_score.sv``, the page factor rounding up to 2^32
      - No test has a K scale whose significand makes ``RNE_32(sig_q * m_K)`` carry
        out. The case needs a scale chosen for the softmax scale in use.
+
+Soak runs
+---------
+
+``make soak`` runs ``soak_random`` (``dv/tb/tests_soak.cpp``) once for every line of
+``dv/tests/cases/soak.list``, which names a seed and a build, with ``TB_JOBS``
+processes at a time (half of ``JOBS`` unless given). It is not part of CI. Each run draws its whole
+workload from its seed and is checked by the reference model and the scoreboards
+of ``dv/tb``, as every other top-level test is, and by the counters at its end.
+
+.. list-table:: What one soak run draws
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Range
+   * - memory system
+     - first-beat latency from 1 to 520 cycles, R stalls up to 0.3, AR, AW, W and
+       B stalls up to 0.2, beat interleaving from 0 to 1 and AXI4-Lite ready
+       stalls. One run in four uses the heavy backpressure of
+       ``random_mix_backpressure`` instead.
+   * - software
+     - ``PART_LEN`` from 16 to 4096, descriptor and completion rings of 2 to 256
+       entries, a polling or interrupt-driven consumer that acknowledges 1 to 4
+       records at a time, and count and timer coalescing
+   * - sequences
+     - 1 to 3 KV heads and 3 to 10 sequences, half of them decode sequences and
+       half append chains. A quarter of the sequences start within 3 tokens below
+       a page boundary, and another quarter are 700 to 2600 tokens long.
+   * - decode jobs
+     - 1 to 6 per sequence, n from 1 to ROWS/8, any length from n to the
+       sequence's own. Some sequences read the leading pages of another.
+   * - append chains
+     - 2 to 7 steps. A step appends n new tokens, rewrites the last draft, or
+       reads. Appends go to every KV head in turn or all to one head.
+   * - faults
+     - up to 5 (below) in six runs of ten
+   * - invalid descriptors
+     - one decode job in 25, with ``qtok`` 0 or 5, ``kv_head`` at ``KV_HEADS``,
+       or ``len`` above 131072
+   * - aborts
+     - one job in ten, 0 to 4000 cycles after its submission, and at most one per
+       append chain
+
+Faults are placed so that no job meets two by chance, because the specification
+leaves open which of two errors a job reports. A decode sequence may get one
+sequence fault: SLVERR or DECERR on a KV line, a block-table line or a scale pair,
+an invalid scale, or an invalid table entry. A job of a decode sequence, or the
+last job of an append chain, may get job faults on buffers of its own: read errors
+of Q or of a partial read back for the combine, a Q element that is not finite,
+and write errors of the output, log-sum-exp or partials. One append of a chain
+that is not its last job may get an append fault: a source read error, a source
+element that is not finite, or a write error of a token line or of the scale pair
+of a page that it opens. The rewrite of a draft gets no write fault, because the
+older draft writes the same lines.
+
+Where the specification leaves an outcome open, the test accepts every outcome
+that it allows, as follows.
+
+.. list-table:: Outcomes accepted where the specification leaves a choice
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Accepted
+   * - an abort of any job, at a random time
+     - the model's status or ABORTED
+   * - a job given two job faults on purpose
+     - either fault's status
+   * - a job with a job fault, younger than an append that fails on a write
+     - DEPENDENCY or the fault's status
+   * - an abort of an append with younger jobs in its chain
+     - DEPENDENCY for every younger job when the aborted append is not
+       committed, and for none of them when it is
+   * - the abort counter
+     - at least the ABORTED records and at most the ``ABORT`` writes
+
+The counters of jobs done, jobs failed, read errors, write errors and saturations
+must equal the totals of the records, and ``CPL_PROD`` the number of jobs.

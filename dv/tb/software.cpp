@@ -1,5 +1,7 @@
 #include "software.h"
 
+#include <array>
+
 #include "bench.h"
 
 namespace tb {
@@ -52,7 +54,39 @@ uint16_t Software::submit(const Descriptor &desc, const Expect &expect) {
   while (static_cast<uint16_t>(prod_ - hw_cons_) >= size) {
     hw_cons_ = static_cast<uint16_t>(bench_.read(reg::kDescCons));
     if (static_cast<uint16_t>(prod_ - hw_cons_) < size) break;
-    if (bench_.cycle() > limit) TB_FATAL("descriptor ring stays full (DESC_CONS %u)", hw_cons_);
+    if (bench_.cycle() > limit) {
+      TB_INFO("DESC_PROD %u, DESC_CONS %u, software producer %u, ring of %u, STATUS 0x%x, CPL_PROD %u, CPL_CONS %u",
+              bench_.read(reg::kDescProd), hw_cons_, prod_, size, bench_.read(reg::kStatus), bench_.read(reg::kCplProd),
+              bench_.read(reg::kCplCons));
+      for (int i = 0; i < 64; i++) {
+        const uint32_t entry = bench_.read(static_cast<uint16_t>(reg::kJobStatus + 4 * i));
+        if (entry >> 31)
+          TB_INFO("job table %d: descriptor %u, status %u, state %u", i, entry & 0xFFFF, (entry >> 16) & 0xFF,
+                  (entry >> 24) & 7);
+      }
+      const uint32_t tokens = bench_.read(reg::counter(reg::kKvTokens));
+      std::array<PortStats, kReadPorts> before;
+      for (int p = 0; p < kReadPorts; p++) before[p] = bench_.axi.stats(p);
+      bench_.tick(20000);
+      for (int p = 0; p < kReadPorts; p++) {
+        const PortStats &after = bench_.axi.stats(p);
+        TB_INFO("port %d in 20000 cycles: %llu KV, %llu metadata, %llu stalled, %llu held, %llu idle", p,
+                static_cast<unsigned long long>(after.use[kUseKv] - before[p].use[kUseKv]),
+                static_cast<unsigned long long>(after.use[kUseMetadata] - before[p].use[kUseMetadata]),
+                static_cast<unsigned long long>(after.use[kUseStalled] - before[p].use[kUseStalled]),
+                static_cast<unsigned long long>(after.use[kUseHeld] - before[p].use[kUseHeld]),
+                static_cast<unsigned long long>(after.use[kUseIdle] - before[p].use[kUseIdle]));
+      }
+      const auto &reads = bench_.sb.reads;
+      for (size_t i = reads.size() > 12 ? reads.size() - 12 : 0; i < reads.size(); i++)
+        TB_INFO("read burst @%llu port %d id %u 0x%llx to 0x%llx", static_cast<unsigned long long>(reads[i].cycle),
+                reads[i].port, reads[i].id, static_cast<unsigned long long>(reads[i].addr),
+                static_cast<unsigned long long>(reads[i].end));
+      TB_INFO("KV tokens read in 20000 cycles: %u, DESC_CONS %u, CPL_PROD %u",
+              bench_.read(reg::counter(reg::kKvTokens)) - tokens, bench_.read(reg::kDescCons), bench_.read(reg::kCplProd));
+      for (int p = 0; p < kReadPorts; p++) TB_INFO("port %d: %d bursts outstanding", p, bench_.axi.outstanding(p));
+      TB_FATAL("descriptor ring stays full (DESC_CONS %u)", hw_cons_);
+    }
     bench_.tick(32);
   }
   const uint16_t index = prod_;

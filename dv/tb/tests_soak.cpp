@@ -209,6 +209,13 @@ TB_TEST(soak_random, 0x5EED0A01, 8) {
   draw_bus(bench, rng);
   draw_software(bench, rng);
   env.start();
+  const AxiConfig &bus = bench.axi.config;
+  TB_INFO("latency %d to %d, stalls R %.2f AR %.2f AW %.2f W %.2f B %.2f, rings %d and %d, %s consumer, batch %d, "
+          "coalescing %u and %u",
+          bus.latency_min, bus.latency_max, bus.r_stall, bus.ar_stall, bus.aw_stall, bus.w_stall, bus.b_stall,
+          1 << bench.sw.rings.desc_log2, 1 << bench.sw.rings.cpl_log2,
+          bench.sw.mode == Consume::Interrupt ? "interrupt" : "polling", bench.sw.consume_batch, bench.sw.coal_count,
+          bench.sw.coal_timer);
   const int max_n = std::min(4, Bench::rows() / 8);
   const uint32_t part_len = bench.sw.cfg.part_len;
 
