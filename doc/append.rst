@@ -200,6 +200,51 @@ Ports
      - out
      - to the job queue
 
+Timing
+------
+
+The append path and the write tracker are each synthesized alone with the stock
+OpenROAD flow for ASAP7 and timed before placement at the slow corner, with the
+3.0 ns clock and external delays of 20% of the period on inputs and outputs.
+Neither build has a path with negative slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 11 11 8 10 40
+
+   * - Build
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack
+     - Worst path
+   * - ``bza_append`` (``make synth-append``)
+     - 384,437
+     - 50,254.4
+     - 8
+     - +0.64 ns
+     - table-stage queue through the block-table entry address
+       (``table_ptr`` plus the entry offset) to ``source_rd.req_addr``
+   * - ``bza_tracker`` (``make synth-tracker``)
+     - 94,536
+     - 10,336.0
+     - 0
+     - +1.37 ns
+     - ``write_check.job`` through the match of the checking job's entries and
+       the age matrix to ``write_check.hold``
+
+The bypass buffer takes 246,454 cells of the append build, because its 32 kbit
+are flops behind three read multiplexers. The 32 quantizer lanes and the two
+dividers (``quant``) take 81,996 cells. The 8 macros are the source buffer, 128 x
+512 bits as 128 x 64 fakeregfile tiles. The slowest register-to-register path of
+the append build runs from the registered source beat to the group maxima of the
+value check (``max_group``), with +0.69 ns of slack, and every path of the
+dividers and the quantizer lanes has at least that much.
+
+The tracker's check ports are combinational, as the hub and the KV burst issue
+expect. A check takes 0.43 ns from its inputs to ``hold`` in the tracker build, and
+the read checks have nearly the same slack as the write check.
+
 Verification
 ------------
 

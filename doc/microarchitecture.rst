@@ -196,6 +196,96 @@ withdraw an address that has not been granted. The append path does so for a job
 that a failed append has marked, because such a job sends no further write. Once an
 address is granted, its W beats must follow.
 
+Block-table walker
+------------------
+
+The walker (``bza_walker``, ``rtl/walk/``) takes each partition into one of four
+fetch slots in partition order and turns it into block records. The table window
+of a slot is computed in the three cycles after intake. For a job with ``append``
+set, the positions from L - n on are left out of the window and become bypass
+records. A slot retires, in partition order, once its last record has been taken
+and every table line and scale pair that it read has been answered.
+
+The translation cache (``bza_walk_prefetch``) holds ``TC_LINES`` block-table lines
+of 16 entries in a ``bza_ram_1r1w``. Each fetch slot owns eight of them as a ring.
+A line's tag holds the job and the line address, so a line serves only the job that
+filled it. A slot reads its first lines as soon as its window is set, and while it
+is translated it reads up to ``PREFETCH_AHEAD`` lines past the line in use. The
+slot being translated is served first, then the slots behind it in issue order.
+Table reads go through requester 1 and are answered in order.
+
+Translation (``bza_walk_xlate``) serves one slot at a time in slot order and issues
+one page segment per cycle while its line is in the cache and the pending buffer
+has room. Three stages follow the issue:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - select
+     - status of the segment (block, kill or table read error) and its entry
+       index
+   * - check
+     - entry read from the line RAM and checked (bit 31 clear, even,
+       e + 2H - 1 below ``POOL_PAGES``)
+   * - address
+     - K page e + 2h, the K page address and the scale-pair address
+
+The output stage (``bza_walk_out``) keeps up to ``PEND_DEPTH`` translated blocks
+in flops. It reads the scale pair of every memory block through requester 2 in
+block order, sends the block record before the pair returns, and sends the pair
+on the scale channel when the block retires (see Performance).
+
+Walker timing
+~~~~~~~~~~~~~
+
+``make synth-walk`` synthesizes the walker alone with the stock OpenROAD flow for
+ASAP7 and times it before placement at the slow corner, with the 3.0 ns clock and
+external delays of 20% of the period on inputs and outputs. No path has negative
+slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 10 40
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Macros
+     - Contents
+   * - ``u_prefetch``
+     - 14,221
+     - 4,327.2
+     - 8
+     - translation cache (32 x 512 bits as 128 x 64 fakeregfile tiles), tags,
+       table requests
+   * - ``u_xlate``
+     - 6,279
+     - 737.9
+     - 0
+     - translation pipeline
+   * - ``u_out``
+     - 26,765
+     - 3,468.6
+     - 0
+     - pending buffer, scale-pair requests, records
+   * - top
+     - 7,494
+     - 1,152.5
+     - 0
+     - fetch slots, table window
+   * - total
+     - 54,759
+     - 9,686.3
+     - 8
+     -
+
+The worst path has +1.33 ns of slack. It starts at the ``job_kill`` input, selects
+the bit of the translated slot's job, passes the issue decision of the translation
+stage and ends at the slot's pending count (``slot_pending``).
+
 Append path and write tracker
 -----------------------------
 
