@@ -83,6 +83,60 @@ before it is dispatched) are linked in the same way, so their records also wait 
 the older records of their sequence. A descriptor whose read returned an error has
 no sequence and waits for no other record.
 
+Timing
+~~~~~~
+
+``make synth-front`` synthesizes the register file and job queue (``bza_front``)
+alone with the stock OpenROAD flow for ASAP7 and times the netlist before placement
+at the slow corner, with a 3.0 ns clock and input and output delays of 0.6 ns. No
+path has negative slack. The scheduler's figures are in :doc:`scheduler`.
+
+.. list-table:: Cells and area of ``make synth-front``
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+   * - ``u_job_table``
+     - 81,284
+     - 9,980.3
+     - 0
+   * - ``u_desc_fetch``
+     - 7,171
+     - 1,053.1
+     - 0
+   * - ``u_regs``
+     - 4,545
+     - 592.4
+     - 0
+   * - ``u_cpl_writer``
+     - 2,846
+     - 359.5
+     - 0
+   * - ``u_stats``
+     - 2,478
+     - 328.4
+     - 0
+   * - ``u_irq``
+     - 789
+     - 90.2
+     - 0
+   * - ``bza_front`` itself
+     - 21
+     - 1.9
+     - 0
+   * - total
+     - 99,134
+     - 12,405.7
+     - 0
+
+The worst slack is +0.92 ns, on a path of 2.05 ns that runs from the write index
+of the completion writer through the ring room test and ``record_take`` to the
+status register of a job table entry. A record taken in a cycle closes its entry in
+that cycle, so the take decides whether a status report arriving then still reaches
+the entry. The ten worst paths of the report all end in job status registers.
+
 Errors and abort
 ----------------
 

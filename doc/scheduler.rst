@@ -217,23 +217,45 @@ and clears the retirement counts and every sequence flag.
 Results
 -------
 
-The scheduler alone (``QUEUE_DEPTH`` 8, ``RESERVE_AT_ISSUE`` clear) was
-synthesized with the project's unit flow on ASAP7 and timed before placement at
-the slow corner.
+``make synth-sched`` synthesizes the scheduler alone with ``QUEUE_DEPTH`` 8 and
+``RESERVE_AT_ISSUE`` clear, as the top level sets them. It uses the stock OpenROAD
+flow for ASAP7 with hierarchical synthesis and times the netlist before placement
+at the slow corner, with a 3.0 ns clock and input and output delays of 0.6 ns. No
+path has negative slack.
 
-.. list-table::
+.. list-table:: Cells and area of ``make synth-sched``
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - cells
-     - 50,456
-   * - flops
-     - 8,199
-   * - worst path (retirement job number to the owed counters)
-     - 0.99 ns
-   * - slack at 3.0 ns
-     - 2.0 ns
+   * - Instance
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+   * - ``bza_sched`` itself (sequence flags, job sequence table, input registers)
+     - 8,447
+     - 1,002.8
+     - 0
+   * - ``u_queue`` (start queue and partition counts)
+     - 34,193
+     - 4,563.8
+     - 0
+   * - ``u_track`` (owed retirements and job ends)
+     - 15,106
+     - 1,706.0
+     - 0
+   * - ``u_issue`` (issue stage and fetch slots)
+     - 3,192
+     - 483.6
+     - 0
+   * - total
+     - 60,938
+     - 7,756.2
+     - 0
+
+The worst slack is +1.44 ns. Its path runs from the ``job_kill`` input through
+the stop term of the issue stage to ``part_walk.valid``, with 0.36 ns of logic
+between the input and output delays. The ten worst paths of the report all start
+at ``job_kill``, and the first one that ends in a register reaches the owed
+retirement count of a job with +1.45 ns.
 
 Verification
 ------------
