@@ -529,3 +529,54 @@ waits behind the KV reads of its port. Issuing the source read at the take inste
 of after the reservation was tried and measured 0.602, because the source data
 already arrives before the scale pair. With n = 4, 45% of the idle cycles of the
 128-token jobs wait for query and drain credits and 39% for reorder slots.
+
+Timing
+~~~~~~
+
+The fetch unit (``bza_fetch``, which has no row parameter) is synthesized and timed
+on its own by ``make synth-fetch``, at the slow corner before placement with a
+3.0 ns clock and IO delays of 20% of the period. The reorder banks and the hub's
+response buffers are 128 x 512 arrays, each built from eight fakeregfile tiles.
+Every other register of the unit is a flop.
+
+.. list-table:: ``make synth-fetch``
+   :header-rows: 1
+   :widths: 40 15 20 10
+
+   * - Instance
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+   * - read ports and top-level logic
+     - 8,043
+     - 1,385.5
+     - 0
+   * - reorder buffer (``u_reorder``), each of four
+     - 600
+     - 4,572.8
+     - 16
+   * - metadata hub (``u_hub``)
+     - 77,977
+     - 18,870.9
+     - 32
+   * - KV burst issue (``u_issue``)
+     - 26,144
+     - 3,377.1
+     - 0
+   * - token merge (``u_merge``)
+     - 30,255
+     - 4,405.9
+     - 0
+   * - total
+     - 144,820
+     - 46,330.5
+     - 96
+
+The worst slack is +1.24 ns. The path starts at ``meta[0].rsp_ready`` and runs
+through the hub's response-space test, the read grant of a response buffer and the
+release of its region to ``slot_busy_q``, 1.13 ns of logic after the input delay.
+No endpoint has negative slack.
+
+The tracker check ports, the bypass lookup and ``blocks.ready`` are combinational
+paths that leave the unit and return through the tracker, the append path or the
+walker. This target times only the fetch side of each, against the IO delays.
