@@ -9,5 +9,7 @@ rtl/compute/bza_dot_rows.sv
 rtl/compute/bza_score.sv
 rtl/compute/bza_softmax_rows.sv
 rtl/compute/bza_softmax.sv
+rtl/compute/bza_pv_lanes.sv
+rtl/compute/bza_pv_row.sv
 rtl/compute/bza_pv.sv
 rtl/compute/bza_compute.sv

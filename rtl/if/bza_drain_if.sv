@@ -9,6 +9,7 @@ interface bza_drain_if #(
   token_t                  tok;
   logic [$clog2(ROWS)-1:0] rd_row;
   logic [QUARTER_W-1:0]    rd_quarter;
+  logic                    rd_enable;
   acc_t                    rd_acc [LANES_PER_BEAT];
   row_state_t              rd_state;
   logic                    free;
@@ -19,6 +20,7 @@ interface bza_drain_if #(
       output tok,
       input rd_row,
       input rd_quarter,
+      input rd_enable,
       output rd_acc,
       output rd_state,
       input free
@@ -29,6 +31,7 @@ interface bza_drain_if #(
       input tok,
       output rd_row,
       output rd_quarter,
+      output rd_enable,
       input rd_acc,
       input rd_state,
       output free

@@ -368,6 +368,7 @@ module bza_wb
       .done(conv_done),
       .rd_row(drain.rd_row),
       .rd_quarter(drain.rd_quarter),
+      .rd_enable(drain.rd_enable),
       .rd_acc(drain.rd_acc),
       .rd_state(drain.rd_state),
       .max_valid(max_valid),

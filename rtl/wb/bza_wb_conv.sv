@@ -16,6 +16,7 @@ module bza_wb_conv
     output logic done,
     output logic [DRAIN_ROW_W-1:0] rd_row,
     output logic [QUARTER_W-1:0] rd_quarter,
+    output logic rd_enable,
     input acc_t rd_acc[LANES_PER_BEAT],
     input row_state_t rd_state,
     output logic max_valid,
@@ -92,33 +93,35 @@ module bza_wb_conv
     end
   end
 
-  // The drain set registers its read every cycle, so a stalled read is
-  // presented again to keep its data on rd_acc.
+  // The drain read is a two-stage pipeline that moves with advance, so held_* is
+  // the read whose data is on rd_acc.
+  logic sel_valid;
+  tag_t sel_tag;
   logic held_valid;
   tag_t held_tag;
-  logic [DRAIN_ROW_W-1:0] held_row;
-  logic [QUARTER_W-1:0] held_quarter;
 
-  assign rd_row = advance ? DRAIN_ROW_W'(row) : held_row;
-  assign rd_quarter = advance ? quarter : held_quarter;
+  assign rd_row = DRAIN_ROW_W'(row);
+  assign rd_quarter = quarter;
+  assign rd_enable = advance;
 
   always_ff @(posedge clk) begin
-    held_row <= rd_row;
-    held_quarter <= rd_quarter;
     if (advance) begin
-      held_tag <= issue_tag;
+      sel_tag <= issue_tag;
+      held_tag <= sel_tag;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      sel_valid <= 1'b0;
       held_valid <= 1'b0;
     end else if (advance) begin
-      held_valid <= active;
+      sel_valid <= active;
+      held_valid <= sel_valid;
     end
   end
 
-  assign busy = active || held_valid;
+  assign busy = active || sel_valid || held_valid;
   assign done = advance && held_valid && held_tag.last;
 
   // running maxima of split jobs

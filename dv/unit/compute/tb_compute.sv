@@ -758,6 +758,10 @@ module tb_compute;
   int          read_checked;
   int          read_delay;
   int          read_issued  [$];
+  bit          read_moved   [$];
+  bit          read_enable;
+  int          read_select;
+  int          read_data;
   bit          drain_good;
 
   function automatic void check_beat(input int index);
@@ -803,23 +807,36 @@ module tb_compute;
     end
   endfunction
 
+  // The drain read moves in cycles with rd_enable set, and the data of an address is on
+  // rd_acc after its second move. The model follows the drives one cycle late.
   always @(posedge clk) begin
     drain.free       <= 1'b0;
     drain.rd_row     <= INDEX_W'(builder.random64());
     drain.rd_quarter <= QUARTER_W'(builder.random64());
+    read_enable = builder.pick(100) >= 15;
+    drain.rd_enable <= read_enable;
     if (!rst_n) begin
       read_state = READ_IDLE;
       drain_part = restart ? phase_two_start : 0;
       read_issued.delete();
+      read_moved.delete();
+      read_select = -1;
+      read_data = -1;
     end else begin
       if (read_issued.size() == 2) begin
         int index;
         index = read_issued.pop_front();
-        if (index >= 0) begin
-          check_beat(index);
+        if (read_moved.pop_front()) begin
+          read_data   = read_select;
+          read_select = index;
+        end
+        if (read_data >= 0) begin
+          check_beat(read_data);
           read_checked++;
+          read_data = -1;
         end
       end
+      read_moved.push_back(read_enable);
       case (read_state)
         READ_IDLE: begin
           read_issued.push_back(-1);
@@ -840,7 +857,7 @@ module tb_compute;
           end
         end
         READ_BUSY: begin
-          if (read_index < ROWS * QUARTERS && builder.pick(100) >= 10) begin
+          if (read_enable && read_index < ROWS * QUARTERS && builder.pick(100) >= 10) begin
             drain.rd_row     <= INDEX_W'(read_index / QUARTERS);
             drain.rd_quarter <= QUARTER_W'(read_index % QUARTERS);
             read_issued.push_back(read_index);

@@ -263,11 +263,19 @@ module tb_wb;
     end
   end
 
+  // two-stage drain read that moves with rd_enable
+  logic [$clog2(ROWS)-1:0] drain_sel_row;
+  logic [QUARTER_W-1:0] drain_sel_quarter;
+
   always @(posedge clk) begin
-    for (int lane = 0; lane < LANES_PER_BEAT; lane++) begin
-      drain_if.rd_acc[lane] <= drain_acc[drain_if.rd_row][LANES_PER_BEAT*drain_if.rd_quarter+lane];
+    if (drain_if.rd_enable) begin
+      drain_sel_row <= drain_if.rd_row;
+      drain_sel_quarter <= drain_if.rd_quarter;
+      for (int lane = 0; lane < LANES_PER_BEAT; lane++) begin
+        drain_if.rd_acc[lane] <= drain_acc[drain_sel_row][LANES_PER_BEAT*drain_sel_quarter+lane];
+      end
+      drain_if.rd_state <= drain_state[drain_sel_row];
     end
-    drain_if.rd_state <= drain_state[drain_if.rd_row];
   end
 
   // aborts and the job queue's reaction to reported errors
