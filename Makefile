@@ -162,6 +162,16 @@ SYNTH_softmax_TOP := bza_softmax
 SYNTH_wb_TOP := bza_wb
 SYNTH_score_TOP := bza_score
 SYNTH_pv_TOP := bza_pv
+SYNTH_pv_LOOP := *u_lanes/u_lanes/*_q*
+# the PV array at 32 rows takes hours, because the front end makes one module per
+# instance and ABC maps each lane group on its own, so one row and a two-row array
+# are built too
+SYNTH_pv-row_TOP := bza_pv_row
+SYNTH_pv-row_LOOP := $(SYNTH_pv_LOOP)
+SYNTH_PV_ROWS ?= 2
+SYNTH_pv-rows_TOP := bza_pv
+SYNTH_pv-rows_PARAMS = ROWS $(SYNTH_PV_ROWS)
+SYNTH_pv-rows_LOOP := $(SYNTH_pv_LOOP)
 SYNTH_fetch_TOP := bza_fetch
 SYNTH_front_TOP := bza_front
 SYNTH_sched_TOP := bza_sched
@@ -188,7 +198,7 @@ synth-%:
 	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
-	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc \
+	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc LOOP_CELLS='$(SYNTH_$*_LOOP)' \
 	  openroad -exit -no_init syn/synth_report.tcl > $(BUILD)/synth/$*/report.log 2>&1; \
 	  status=$$?; sed -n '/^unit /,$$p' $(BUILD)/synth/$*/report.log; exit $$status
 

@@ -10,9 +10,11 @@ fixed-latency pipelines without stalls. The arithmetic is the bit-exact numerics
 :doc:`interface` (section "Numerics"), and the stream contracts are those of
 :doc:`microarchitecture` (section "Compute stream contracts").
 
-The row count is the parameter ``ROWS`` (default 32). Every row-wide structure is
-written as arrays with loops rather than as instance arrays, so the simulation model
-stays the same size for any ``ROWS``.
+The row count is the parameter ``ROWS`` (default 32). The score array and the
+softmax write every row-wide structure as arrays with loops rather than as instance
+arrays, so their simulation model stays the same size for any ``ROWS``. The PV array
+is an instance array of rows instead, so that no synthesized module holds more than
+32 accumulator lanes (see PV accumulator array).
 
 Ports
 -----
@@ -270,12 +272,35 @@ this.
 PV accumulator array
 --------------------
 
-The array has one lane per row and dimension. The prob beat and the V data are
-registered on entry, the V elements are decoded once for all rows, and each lane
-forms its term sig_pv x m_v with the sign of v, scaled by 2^8 in two's complement.
-The +1 of a negated term is folded into the product (T - 1 is formed and the result
-inverted), so no carry chain follows the multiply. A V element that decodes as zero
-and a row without a term add nothing.
+The array has one lane per row and dimension. It is built from one ``bza_pv_row`` per
+row, and each row from four ``bza_pv_lanes`` groups, one per quarter row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``bza_pv``
+     - 1
+     - V register and decode, drain valid, kill flag and sideband, row select of the
+       drain read
+   * - ``bza_pv_row``
+     - ``ROWS``
+     - end state of the row, quarter select of the drain read
+   * - ``bza_pv_lanes``
+     - 4 ``ROWS``
+     - copy of the row's prob beat, 32 term multipliers, 32 accumulator lanes and
+       their drain copy
+
+The V data is registered once and its elements are decoded for all rows. Every lane
+group registers its own copy of the prob beat fields of its row (valid, first, term
+flag, sig_pv, exponent and the end mark), so no control register drives more than
+the 32 lanes of one group. Each lane forms its term sig_pv x m_v with the sign of v,
+scaled by 2^8 in two's complement. The +1 of a negated term is folded into the
+product (T - 1 is formed and the result inverted), so no carry chain follows the
+multiply. A V element that decodes as zero and a row without a term add nothing.
 
 Accumulate loop
 ~~~~~~~~~~~~~~~
@@ -302,9 +327,17 @@ At a token with ``last`` set, the end states and the token's sideband are loaded
 the cycle of the prob beat and the accumulators three cycles later, when the last
 add is complete. ``drain.valid`` rises in the next cycle and falls in the cycle after
 ``free``. For a kill token the accumulators are not copied and ``drain.kill`` is set.
-A read presents ``rd_row`` and ``rd_quarter``; ``rd_acc[i]`` (lane 32 ``rd_quarter``
-+ i) and ``rd_state`` follow one cycle later. The value and exponent of an
-accumulator whose empty flag is set are not defined.
+Every lane group keeps the drain copy of its own 32 accumulators and every row its
+own end state, each loaded by its own copy of the end mark.
+
+The read is the two-stage pipeline of :doc:`microarchitecture` (section "Compute
+stream contracts"), and both stages move only with ``rd_enable``. In the first stage
+every lane group registers whether it holds the addressed quarter row
+(``rd_row``, ``rd_quarter``) and every row whether it holds the addressed row. In the
+second stage each group gates its drain copy with that flag, each row ORs its four
+groups, and ``bza_pv`` ORs the rows in one balanced tree per bit into the ``rd_acc``
+and ``rd_state`` registers. ``rd_acc[i]`` holds lane 32 ``rd_quarter`` + i. The value
+and exponent of an accumulator whose empty flag is set are not defined.
 
 Prefix adders
 -------------

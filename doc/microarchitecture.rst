@@ -132,8 +132,12 @@ with ``last`` set leaves the Q stage. The prob beat of a token with ``last`` set
 carries the final state of each row in ``end_state``. The PV array then moves its
 accumulators and the end states into the drain set, or marks the drain set as
 killed and clears the accumulators for a kill token. The write-back unit reads the
-drain set a quarter row at a time (``rd_row``, ``rd_quarter``, data one cycle
-later) and pulses ``free`` when it no longer needs it.
+drain set a quarter row at a time and pulses ``free`` when it no longer needs it.
+The read is a two-stage pipeline that moves only in cycles in which ``rd_enable`` is
+set. An address on ``rd_row`` and ``rd_quarter`` is taken in such a cycle. Its data
+appears on ``rd_acc`` and ``rd_state`` in the cycle after the next cycle with
+``rd_enable`` set and stays there until ``rd_enable`` is set again, so the reader
+stalls the read by holding ``rd_enable`` low.
 
 Metadata reads
 --------------

@@ -46,6 +46,13 @@ report_checks -path_delay max -format summary -digits 1 -group_path_count 10
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
+# worst path of a register loop, for a build that names the loop's registers
+if {[info exists ::env(LOOP_CELLS)] && $::env(LOOP_CELLS) ne ""} {
+  set loop [get_cells -hierarchical $::env(LOOP_CELLS)]
+  puts "loop: [llength $loop] registers matching $::env(LOOP_CELLS)"
+  report_checks -path_delay max -from $loop -to $loop -format full -fields {fanout} -digits 1
+}
+
 # failing endpoints per unit
 foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
                     -endpoint_path_count 1 -slack_max 0] {

@@ -134,7 +134,9 @@ module bza_pv
     end
   end
 
-  assign drain.valid = drain_valid_q;
+  // valid already in the load cycle, so the first read reaches its data as the copy
+  // settles and the two-stage read adds nothing to the drain turnaround
+  assign drain.valid = drain_valid_q || end_q[PV_DRAIN_STAGES];
   assign drain.kill  = drain_kill_q;
   assign drain.tok   = drain_tok_q;
 

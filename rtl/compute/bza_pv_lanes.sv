@@ -72,20 +72,20 @@ module bza_pv_lanes
   acc_t                         lane_acc  [LANES];
 
   always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < LANES; i++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [TERM_W-1:0] magnitude;
       logic              negative;
-      negative = v_neg_q0[i];
-      magnitude = TERM_W'(sig_q0 * v_mant_q0[i]) + {TERM_W{negative}};
-      term_q1[i] <= {1'b0, magnitude, {TERM_SHIFT{negative}}} ^ {ACC_TERM_W{negative}};
+      negative = v_neg_q0[lane];
+      magnitude = TERM_W'(sig_q0 * v_mant_q0[lane]) + {TERM_W{negative}};
+      term_q1[lane] <= {1'b0, magnitude, {TERM_SHIFT{negative}}} ^ {ACC_TERM_W{negative}};
     end
   end
 
   always_comb begin
-    for (int unsigned i = 0; i < LANES; i++) begin
-      lane_live[i] = valid_q1 && live_q1 && v_live_q1[i];
-      cur_exp[i]   = exp_q1 + ACC_EXP_W'(v_exp_q1[i]);
-      nxt_exp[i]   = exp_q0 + ACC_EXP_W'(v_exp_q0[i]);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_live[lane] = valid_q1 && live_q1 && v_live_q1[lane];
+      cur_exp[lane]   = exp_q1 + ACC_EXP_W'(v_exp_q1[lane]);
+      nxt_exp[lane]   = exp_q0 + ACC_EXP_W'(v_exp_q0[lane]);
     end
   end
 
@@ -128,7 +128,7 @@ module bza_pv_lanes
   end
 
   always_comb begin
-    for (int unsigned i = 0; i < LANES; i++) read_acc[i] = pick_q ? drain_q[i] : '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) read_acc[lane] = pick_q ? drain_q[lane] : '0;
   end
 
 endmodule
