@@ -61,7 +61,7 @@ Cycle numbers are counted from the cycle in which a token is valid on ``kv``.
    * - accumulate
      - 25
    * - ``drain.valid`` after a token with ``last`` set
-     - 27
+     - 26
 
 V is therefore held in the reorder buffers for 21 cycles after its K is sent.
 
@@ -325,8 +325,9 @@ Drain set
 
 At a token with ``last`` set, the end states and the token's sideband are loaded in
 the cycle of the prob beat and the accumulators three cycles later, when the last
-add is complete. ``drain.valid`` rises in the next cycle and falls in the cycle after
-``free``. For a kill token the accumulators are not copied and ``drain.kill`` is set.
+add is complete. ``drain.valid`` rises in the cycle of that load, because a read
+reaches the drain copy two cycles after its address at the earliest, and falls in the
+cycle after ``free``. For a kill token the accumulators are not copied and ``drain.kill`` is set.
 Every lane group keeps the drain copy of its own 32 accumulators and every row its
 own end state, each loaded by its own copy of the end mark.
 
@@ -413,8 +414,8 @@ Assertions
        ``V_PULL_LATENCY`` cycles before its prob beat; a masked row carries no term;
        at most one partition end in the pipeline
    * - ``bza_pv_chk``
-     - the drain set is not loaded while valid; ``free`` only while valid;
-       ``drain.valid`` four cycles after the last prob beat
+     - the drain set is not loaded while valid; ``free`` only while valid; the drain
+       set held valid from the fourth cycle after the last prob beat
 
 The checkers are listed in ``rtl/compute/compute_chk.f`` and bound with ``bind``.
 
