@@ -130,9 +130,8 @@ TIMING_lane_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/b
 TIMING_softmax_TOP := bza_softmax_rows
 TIMING_softmax_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/bza_prefix_add.sv rtl/compute/bza_mul_add.sv rtl/compute/bza_exp2_table.sv rtl/compute/bza_exp2.sv rtl/compute/bza_acc_lane.sv rtl/compute/bza_softmax_rows.sv
 TIMING_softmax_PARAMS := ROWS 1
-TIMING_score_TOP := bza_dot_rows
-TIMING_score_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/bza_prefix_add.sv rtl/compute/bza_csa_tree.sv rtl/compute/bza_mul_add.sv rtl/compute/bza_dot_rows.sv
-TIMING_score_PARAMS := ROWS 1
+TIMING_score_TOP := bza_dot_row
+TIMING_score_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/bza_prefix_add.sv rtl/compute/bza_csa_tree.sv rtl/compute/bza_mul_add.sv rtl/compute/bza_dot_row.sv
 FLOW_HOME ?= /opt/orfs/flow
 
 timing-%:
@@ -161,6 +160,9 @@ SYNTH_qload_TOP := bza_qload
 SYNTH_softmax_TOP := bza_softmax
 SYNTH_wb_TOP := bza_wb
 SYNTH_score_TOP := bza_score
+SYNTH_score_row_TOP := bza_score_row
+SYNTH_score_rows4_TOP := bza_score
+SYNTH_score_rows4_PARAMS := ROWS 4
 SYNTH_pv_TOP := bza_pv
 SYNTH_fetch_TOP := bza_fetch
 SYNTH_front_TOP := bza_front

@@ -16,34 +16,32 @@ module bza_score
 
   localparam int unsigned FACTOR_PROD_W = SIG_W + SCALE_MANT_W;
   localparam int signed SCALE_BIAS = 150;
+  localparam int unsigned QUERY_TOKENS = (ROWS + GROUP_HEADS - 1) / GROUP_HEADS;
 
   // k stream input register
-  logic                    in_valid;
-  token_t                  in_tok;
-  logic   [TOKEN_BITS-1:0] in_key;
+  logic   in_valid;
+  token_t in_tok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) in_valid <= 1'b0;
     else in_valid <= tok_valid;
     in_tok <= tok;
-    in_key <= k_data;
   end
 
-  // active and shadow q sets
-  logic    [BF16_W-1:0] active_q      [ROWS][HEAD_DIM];
-  logic    [BF16_W-1:0] shadow_q      [ROWS][HEAD_DIM];
-  factor_t              active_factor;
-  factor_t              shadow_factor;
-  logic                 shadow_full;
-  logic                 swap_due;
-  logic                 last_leaves;
-  logic                 swap;
+  // q set swap
+  factor_t active_factor;
+  factor_t shadow_factor;
+  logic    shadow_full;
+  logic    swap_due;
+  logic    last_leaves;
+  logic    swap;
 
   assign last_leaves = in_valid && in_tok.last;
   assign swap = (swap_due || last_leaves) && (shadow_full || query.commit);
   assign query.shadow_free = !shadow_full;
 
-  // the set is loaded at reset, so the first commit swaps at once
+  // The set is loaded at reset, so the first commit swaps at once. Every row keeps a
+  // copy of this state for its own q set.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_full <= 1'b0;
@@ -54,49 +52,22 @@ module bza_score
     end
   end
 
-  // a swap in the cycle of a commit takes that cycle's write and factor too
+  // a swap in the cycle of a commit takes that cycle's factor too
   always_ff @(posedge clk) begin
-    for (int unsigned r = 0; r < ROWS; r++) begin
-      for (int unsigned quarter = 0; quarter < QUARTERS; quarter++) begin
-        logic hit;
-        hit = query.wr_valid && query.wr_row == r[$clog2(ROWS)-1:0] &&
-            query.wr_quarter == quarter[QUARTER_W-1:0];
-        for (int unsigned j = 0; j < LANES_PER_BEAT; j++) begin
-          if (hit) shadow_q[r][quarter*LANES_PER_BEAT+j] <= query.wr_data[j*BF16_W+:BF16_W];
-          if (swap) begin
-            active_q[r][quarter*LANES_PER_BEAT+j] <=
-                hit ? query.wr_data[j*BF16_W+:BF16_W] : shadow_q[r][quarter*LANES_PER_BEAT+j];
-          end
-        end
-      end
-    end
     if (query.commit) shadow_factor <= query.factor;
     if (swap) active_factor <= query.commit ? query.factor : shadow_factor;
   end
 
-  // q stage: key decode and masks
-  logic [KV_MANT_W-1:0] key_mant[HEAD_DIM];
-  logic [ KV_EXP_W-1:0] key_exp [HEAD_DIM];
-  logic [ HEAD_DIM-1:0] key_neg;
-  logic [     ROWS-1:0] masked;
+  // q stage: masks, one per query token
+  logic [QUERY_TOKENS-1:0] token_masked;
+  logic [        ROWS-1:0] masked;
 
   always_comb begin
-    for (int unsigned d = 0; d < HEAD_DIM; d++) begin
-      logic [FP8_W-1:0] code;
-      code = in_key[d*FP8_W+:FP8_W];
-      key_neg[d] = code[FP8_W-1];
-      key_mant[d] = e4m3_mant(code[FP8_W-2:0]);
-      key_exp[d] = e4m3_exp(code[FP8_W-2-:KV_EXP_W]);
+    for (int unsigned i = 0; i < QUERY_TOKENS; i++) begin
+      token_masked[i] = in_tok.kill || QTOK_W'(i) >= in_tok.qtok
+          || (LEN_W + 1)'(in_tok.pos) > (LEN_W + 1)'(in_tok.mask_base) + (LEN_W + 1)'(i);
     end
-  end
-
-  always_comb begin
-    for (int unsigned r = 0; r < ROWS; r++) begin
-      logic [QTOK_W-1:0] token_index;
-      token_index = QTOK_W'(r / GROUP_HEADS);
-      masked[r] = in_tok.kill || token_index >= in_tok.qtok
-          || (LEN_W + 1)'(in_tok.pos) > (LEN_W + 1)'(in_tok.mask_base) + (LEN_W + 1)'(token_index);
-    end
+    for (int unsigned r = 0; r < ROWS; r++) masked[r] = token_masked[r/GROUP_HEADS];
   end
 
   // token sideband alongside the rows
@@ -133,8 +104,8 @@ module bza_score
   logic                            factor_round;
   logic                            factor_wide;
   logic        [          SIG_W:0] factor_sum;
-  logic        [        SIG_W-1:0] factor_sig_q [FACTOR_STAGES:DOT_STAGES];
-  logic signed [        EXP_W-1:0] factor_exp_q [FACTOR_STAGES:DOT_STAGES];
+  logic        [        SIG_W-1:0] factor_sig_q [FACTOR_STAGES:DOT_STAGES-1];
+  logic signed [        EXP_W-1:0] factor_exp_q [FACTOR_STAGES:DOT_STAGES-1];
 
   always_ff @(posedge clk) begin
     prescale_q1  <= active_factor.sig;
@@ -179,25 +150,37 @@ module bza_score
                                                      : factor_sum[SIG_W-1:0];
     factor_exp_q[FACTOR_STAGES] <= base_exp_q2 + EXP_W'(FACTOR_PROD_W - SIG_W - 1)
         + EXP_W'(factor_wide) + EXP_W'(factor_sum[SIG_W]);
-    for (int unsigned s = FACTOR_STAGES + 1; s <= DOT_STAGES; s++) begin
+    for (int unsigned s = FACTOR_STAGES + 1; s < DOT_STAGES; s++) begin
       factor_sig_q[s] <= factor_sig_q[s-1];
       factor_exp_q[s] <= factor_exp_q[s-1];
     end
   end
 
   // score rows
-  bza_dot_rows #(
-      .ROWS(ROWS)
-  ) u_rows (
-      .clk       (clk),
-      .query     (active_q),
-      .key_mant  (key_mant),
-      .key_exp   (key_exp),
-      .key_neg   (key_neg),
-      .factor_sig(factor_sig_q[DOT_STAGES]),
-      .factor_exp(factor_exp_q[DOT_STAGES]),
-      .score     (score_out.score)
-  );
+  logic [ROWS-1:0] wr_select;
+
+  always_comb begin
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      wr_select[r] = query.wr_valid && query.wr_row == r[$clog2(ROWS)-1:0];
+    end
+  end
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    bza_score_row u_row (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .tok_valid (tok_valid),
+        .tok_last  (tok.last),
+        .k_data    (k_data),
+        .wr_select (wr_select[r]),
+        .wr_quarter(query.wr_quarter),
+        .wr_data   (query.wr_data),
+        .commit    (query.commit),
+        .factor_sig(factor_sig_q[DOT_STAGES-1]),
+        .factor_exp(factor_exp_q[DOT_STAGES-1]),
+        .score     (score_out.score[r])
+    );
+  end
 
   assign score_out.valid  = tok_valid_q[SCORE_STAGES];
   assign score_out.tok    = tok_q[SCORE_STAGES];

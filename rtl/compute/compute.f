@@ -5,7 +5,8 @@ rtl/compute/bza_mul_add.sv
 rtl/compute/bza_exp2_table.sv
 rtl/compute/bza_exp2.sv
 rtl/compute/bza_acc_lane.sv
-rtl/compute/bza_dot_rows.sv
+rtl/compute/bza_dot_row.sv
+rtl/compute/bza_score_row.sv
 rtl/compute/bza_score.sv
 rtl/compute/bza_softmax_rows.sv
 rtl/compute/bza_softmax.sv
