@@ -10,9 +10,11 @@ fixed-latency pipelines without stalls. The arithmetic is the bit-exact numerics
 :doc:`interface` (section "Numerics"), and the stream contracts are those of
 :doc:`microarchitecture` (section "Compute stream contracts").
 
-The row count is the parameter ``ROWS`` (default 32). Every row-wide structure is
-written as arrays with loops rather than as instance arrays, so the simulation model
-stays the same size for any ``ROWS``.
+The row count is the parameter ``ROWS`` (default 32). The softmax and the PV array
+write every row-wide structure as arrays with loops rather than as instance arrays,
+so the simulation model stays the same size for any ``ROWS``. The score array is
+built from one module instance per row instead (see Rows), because synthesis then
+maps every row as a module of its own and no register drives more than one row.
 
 Ports
 -----
@@ -82,10 +84,37 @@ as well, so the fetch unit may send a partition's first token in the cycle after
 sees the commit. The shadow set keeps its content after a swap, so a commit without
 writes makes the previous set active again.
 
+Rows
+~~~~
+
+``bza_score`` holds the input token register, the swap state, both pre-scale
+factors, the masks, the token sideband and the page factor. Every row is an instance
+of ``bza_score_row`` in a generate loop, and contains the row's active and shadow Q
+sets and its dot product pipeline (``bza_dot_row``). A row also keeps its own copy of
+the registers that all rows read, so that each copy drives the pins of one row only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register in every row
+     - Copy of
+   * - ``in_valid``, ``in_last``, ``in_key``
+     - the K token input register (valid, ``last`` and the 1,024 bits of K)
+   * - ``swap_due``, ``shadow_full``
+     - the swap state of ``bza_score``, which still drives ``shadow_free``
+   * - ``factor_sig_q``, ``factor_exp_q``
+     - the last register of the page factor, read in stage 8
+
+The copies are loaded from the same inputs as the originals, so the rows swap their
+Q sets in the same cycle as ``bza_score`` swaps the factor. The loader's write beat,
+``commit`` and the row select (``wr_valid`` with ``wr_row``) reach the rows without a
+register, because a swap in the cycle of a commit takes that cycle's beat.
+
 Dot product rows
 ~~~~~~~~~~~~~~~~
 
-Each row is an 11-stage pipeline (``bza_dot_rows``). Stage numbers below count from
+Each row is an 11-stage pipeline (``bza_dot_row``). Stage numbers below count from
 the Q stage.
 
 .. list-table::
@@ -125,14 +154,16 @@ the Q stage.
 
 The page factor sig_c is formed once per token from the active factor and the
 token's K scale in three stages (capture, partial products, rounding) and waits in
-registers until the rows reach stage 8.
+registers until the rows reach stage 8. The last of these registers is the copy in
+each row.
 
 Masks
 ~~~~~
 
 Masks are formed in the Q stage and travel with the token. Row r = 8i + g is masked
 when the token is a kill token, when i is not below ``qtok``, or when ``pos`` is above
-``mask_base`` + i. A masked row's score is not defined.
+``mask_base`` + i. The test is made once per query token i and copied to its eight
+rows. A masked row's score is not defined.
 
 Online softmax
 --------------
@@ -361,7 +392,45 @@ through the shift controls to A.
      - +1.39 ns
 
 The whole softmax at 32 rows is timed by ``make synth`` (see Pipelining the
-recurrence). The score array and the PV array have not been synthesized at 32 rows.
+recurrence). The PV array has not been synthesized at 32 rows.
+
+Score array
+~~~~~~~~~~~
+
+One score row (``bza_score_row`` at full width) and the score array at fewer rows
+were synthesized with the stock flow and timed before placement at the slow corner,
+3.0 ns clock, IO delays of 20%, on data pins. In every build the worst path lies in
+stage 1 of a row. It starts at a bit of the row's K register and runs through the
+E4M3 decode, the exponent-key add and the maximum of a group of 16 keys to
+``group_q1``. The 129-operand tree of stage 3 and the Q write and swap paths from
+the ports have more slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 15 15 15
+
+   * - Build
+     - Target
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack
+   * - one row
+     - ``make synth-score_row``
+     - 177,226
+     - 21,046
+     - +1.34 ns
+   * - array, 4 rows
+     - ``make synth-score_rows4``
+     - 715,777
+     - 85,334
+     - +1.30 ns
+
+A row has about 177,000 cells, of which the Q sets, the input copies and the key
+decode take 21,700. The shared part of ``bza_score`` (masks, sideband, swap state
+and the page factor) has about 11,400 cells at 4 rows. Yosys spent about 200 s of
+CPU time per row at one and at four rows, with a peak of 1.6 GB at four rows, so the
+array at 32 rows (about 5.7 million cells) has not been run through ``make
+synth-score``.
 
 Assertions
 ----------
