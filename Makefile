@@ -15,6 +15,16 @@ MUTANT_IDS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" 'NR > 1 && (units ==
 # compiles in about half the time of Verilator's default -Os, and the benches run no slower.
 UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# compiler cache for the Verilator models, shared with the mutant copies of the tree
+# A mutant changes the C++ of one module, so once the unmutated model has filled the cache
+# the mutant's build compiles only those files. Paths under the tree are hashed relative to
+# the build folder, which is laid out alike in every copy.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 .PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf synth formal clean \
   $(addprefix lint-rows,$(SHIPPED_ROWS)) $(addprefix unit-,$(UNITS)) $(addprefix mutant-,$(MUTANT_IDS))
 
@@ -22,7 +32,7 @@ all: ci
 
 # one job pool for the whole test command, long chains first
 ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target elab tb-test mutants unit lint model-test numerics formal
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target tb-test elab mutants unit lint model-test numerics formal
 
 # lint: every shipped build through Verilator and slang
 lint: $(addprefix lint-rows,$(SHIPPED_ROWS))
@@ -60,13 +70,11 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 unit: $(addprefix unit-,$(UNITS))
 
-# The harness runs its own test processes outside the job pool, so it gets half the pool.
-TB_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
-TB_ARGS := TB_BUILD=$(BUILD)/tb TB_JOBS=$(TB_JOBS)
+# top-level harness, whose test processes take their slots from the job pool
+TB_BUILD := $(BUILD)/tb
+TB_JOBS ?= $(JOBS)
+include dv/tb/tb.mk
 MODEL_ARGS := MODEL_BUILD=$(BUILD)/model_tb NUMERICS_BUILD=$(BUILD)/numerics
-
-tb-test:
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) test
 
 model-test:
 	@$(MAKE) --no-print-directory -f dv/model/model.mk $(MODEL_ARGS) test
@@ -78,18 +86,27 @@ test: tb-test mutants unit model-test numerics
 
 # one-line faults of dv/mutants/mutants.tsv, each run against its unit testbench or one
 # top-level test in a copy of the committed tree
+# A mutant waits for the unmutated model of its test, so that its own build finds the rest of
+# that model in the compiler cache.
 export MUTANT_WORK ?= $(abspath $(BUILD)/mutants)
+MUTANT_MODEL = $(if $(filter tb:%,$(1)),$(TB_BIN8),$(BUILD)/unit/$(1:unit-%=%)/tb_$(1:unit-%=%))
 
-mutants:
-	@dv/mutants/run.sh prepare
-	@$(MAKE) --no-print-directory $(addprefix mutant-,$(MUTANT_IDS))
+.PHONY: mutants-prepare
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@dv/mutants/run.sh report $(MUTANT_IDS)
+
+mutants-prepare:
+	@dv/mutants/run.sh prepare
+
+MUTANT_TESTS := $(shell awk -F'\t' 'NR > 1 { print $$1 "=" $$9 }' dv/mutants/mutants.tsv)
+$(foreach pair,$(filter $(addsuffix =%,$(MUTANT_IDS)),$(MUTANT_TESTS)),$(eval \
+  mutant-$(firstword $(subst =, ,$(pair))): mutants-prepare $(call MUTANT_MODEL,$(lastword $(subst =, ,$(pair))))))
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	+@dv/mutants/run.sh one $*
 
-perf:
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) tb-perf
+perf: tb-perf
 
 # ordering models, outside CI
 model:

@@ -41,10 +41,8 @@ run_one() {
     if [[ $test == tb:* ]]; then
       binary=build/tb/rows8/Vbza_top
       run=("$binary" "+test=${test#tb:}" +verilator+rand+reset+2)
-      (cd "$copy" && make -s -f dv/tb/tb.mk TB_BUILD=build/tb "$binary" > build.log 2>&1)
-    else
-      (cd "$copy" && make -s "$binary" BUILD=build > build.log 2>&1)
     fi
+    (cd "$copy" && make -s "$binary" BUILD=build > build.log 2>&1)
     if [ -x "$copy/$binary" ]; then
       (cd "$copy" && timeout "$limit" "${run[@]}" > run.log 2>&1)
       code=$?

@@ -5,6 +5,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <cerrno>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -190,6 +191,72 @@ std::string last_result(const std::string &log) {
   return result;
 }
 
+// GNU make job server client. The harness holds one slot of its own, so the first test needs
+// no token and every further test takes one byte from the server until it ends. A pipe
+// server is opened again through /proc so that the non-blocking reads change only this
+// process's file description, not the one make shares with its other jobs.
+class JobServer {
+ public:
+  JobServer() {
+    const char *flags = std::getenv("MAKEFLAGS");
+    if (!flags) return;
+    const std::string text = flags;
+    const std::string option = "--jobserver-auth=";
+    const auto at = text.rfind(option);
+    if (at == std::string::npos) return;
+    std::string auth = text.substr(at + option.size());
+    auth.resize(std::min(auth.size(), auth.find(' ')));
+    if (auth.rfind("fifo:", 0) == 0) {
+      fd_ = open(auth.substr(5).c_str(), O_RDWR | O_NONBLOCK | O_CLOEXEC);
+      write_fd_ = fd_;
+      return;
+    }
+    int read_end = -1;
+    int write_end = -1;
+    if (std::sscanf(auth.c_str(), "%d,%d", &read_end, &write_end) != 2) return;
+    if (fcntl(read_end, F_GETFD) < 0 || fcntl(write_end, F_GETFD) < 0) return;
+    fd_ = open(("/proc/self/fd/" + std::to_string(read_end)).c_str(), O_RDONLY | O_NONBLOCK | O_CLOEXEC);
+    write_fd_ = write_end;
+  }
+
+  ~JobServer() {
+    while (!tokens_.empty()) release();
+  }
+
+  bool active() const { return fd_ >= 0; }
+
+  // own slot first, then a free token
+  bool acquire() {
+    if (!own_taken_) {
+      own_taken_ = true;
+      return true;
+    }
+    if (!active()) return true;
+    char token = 0;
+    if (read(fd_, &token, 1) != 1) return false;
+    tokens_.push_back(token);
+    return true;
+  }
+
+  void release() {
+    if (!active()) return;
+    if (!tokens_.empty()) {
+      const char token = tokens_.back();
+      tokens_.pop_back();
+      while (write(write_fd_, &token, 1) < 0 && errno == EINTR) {
+      }
+      return;
+    }
+    own_taken_ = false;
+  }
+
+ private:
+  int fd_ = -1;
+  int write_fd_ = -1;
+  bool own_taken_ = false;
+  std::vector<char> tokens_;
+};
+
 struct Child {
   pid_t pid;
   size_t entry;
@@ -213,6 +280,7 @@ int run_list(const Args &args) {
   self.resize(length > 0 ? length : 0);
 
   const int jobs = args.jobs > 0 ? args.jobs : static_cast<int>(std::thread::hardware_concurrency());
+  JobServer slots;
   std::vector<Child> running;
   std::vector<std::string> lines(entries.size());
   size_t next = 0;
@@ -221,7 +289,8 @@ int run_list(const Args &args) {
   int known_failed = 0;
 
   while (next < entries.size() || !running.empty()) {
-    while (next < entries.size() && static_cast<int>(running.size()) < std::max(jobs, 1)) {
+    while (next < entries.size() && static_cast<int>(running.size()) < std::max(jobs, 1) &&
+           slots.acquire()) {
       const Entry &entry = entries[next];
       const std::string binary = entry.rows8 ? args.rows8_binary : self;
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
@@ -239,6 +308,7 @@ int run_list(const Args &args) {
       pid_t pid = 0;
       if (binary.empty() || posix_spawn(&pid, binary.c_str(), &actions, nullptr, argv.data(), environ) != 0) {
         lines[next] = "FAIL  " + entry.name + " [" + build + "]: cannot start " + binary;
+        slots.release();
       } else {
         running.push_back(Child{pid, next, std::chrono::steady_clock::now(), log});
       }
@@ -293,6 +363,7 @@ int run_list(const Args &args) {
       else
         failed++;
       running.erase(running.begin() + i);
+      slots.release();
     }
     if (!running.empty()) std::this_thread::sleep_for(std::chrono::milliseconds(20));
   }

@@ -44,7 +44,7 @@ $(TB_BUILD)/rows%/Vbza_top: $(TB_DEPS)
 tb-build: $(TB_BIN32) $(TB_BIN8)
 
 tb-test: tb-build
-	$(TB_BIN32) +list=$(TB_CASES)/ci.list $(TB_RUN_FLAGS)
+	+$(TB_BIN32) +list=$(TB_CASES)/ci.list $(TB_RUN_FLAGS)
 
 tb-perf: tb-build
 	$(TB_BIN32) +list=$(TB_CASES)/perf.list $(TB_RUN_FLAGS) +timeout=14400
