@@ -32,7 +32,7 @@ all: ci
 
 # one job pool for the whole test command, long chains first
 ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target tb-test elab mutants unit lint model-test numerics formal
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target tb-test mutants-equiv elab unit mutants lint model-test numerics formal
 
 # lint: every shipped build through Verilator and slang
 lint: $(addprefix lint-rows,$(SHIPPED_ROWS))
@@ -88,16 +88,23 @@ test: tb-test mutants unit model-test numerics
 # top-level test in a copy of the committed tree
 # A mutant waits for the unmutated model of its test, so that its own build finds the rest of
 # that model in the compiler cache.
+# The eqy proofs are the longest of these jobs, so they are started first.
 export MUTANT_WORK ?= $(abspath $(BUILD)/mutants)
 MUTANT_MODEL = $(if $(filter tb:%,$(1)),$(TB_BIN8),$(BUILD)/unit/$(1:unit-%=%)/tb_$(1:unit-%=%))
+MUTANT_PROOFS := $(filter $(MUTANT_IDS),$(basename $(notdir $(wildcard dv/mutants/equiv/*.eqy))))
 
-.PHONY: mutants-prepare
+.PHONY: mutants-prepare mutants-equiv $(addprefix equiv-,$(MUTANT_PROOFS))
 
-mutants: $(addprefix mutant-,$(MUTANT_IDS))
+mutants: mutants-equiv $(addprefix mutant-,$(MUTANT_IDS))
 	@dv/mutants/run.sh report $(MUTANT_IDS)
 
 mutants-prepare:
 	@dv/mutants/run.sh prepare
+
+mutants-equiv: $(addprefix equiv-,$(MUTANT_PROOFS))
+
+$(addprefix equiv-,$(MUTANT_PROOFS)): equiv-%: mutants-prepare
+	@dv/mutants/run.sh equiv $*
 
 MUTANT_TESTS := $(shell awk -F'\t' 'NR > 1 { print $$1 "=" $$9 }' dv/mutants/mutants.tsv)
 $(foreach pair,$(filter $(addsuffix =%,$(MUTANT_IDS)),$(MUTANT_TESTS)),$(eval \

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # apply mutants of mutants.tsv to copies of the committed tree and run their tests, a unit
 # testbench target or tb:NAME, one top-level test on the ROWS=8 model
-# usage: run.sh prepare | run.sh one ID | run.sh report ID...
+# usage: run.sh prepare | run.sh one ID | run.sh equiv ID | run.sh report ID...
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -53,14 +53,6 @@ run_one() {
       status=timeout
     elif [ "$code" -ne 0 ]; then
       status=killed
-    elif [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
-      # a survivor with a proof script is run through eqy against the unmutated tree
-      sed -e "s#@GOLD@#$work/gold#g" -e "s#@GATE@#$copy#g" "$root/dv/mutants/equiv/$id.eqy" > "$copy/$id.eqy"
-      if (cd "$copy" && timeout "$limit" eqy -j 2 -f "$id.eqy" > eqy.log 2>&1); then
-        status=equivalent
-      else
-        status=survived
-      fi
     else
       status=survived
     fi
@@ -69,12 +61,36 @@ run_one() {
   rm -rf "$copy/build"
 }
 
+# The proof of a mutant with a script in equiv/ runs as its own job beside the test, because
+# it takes longer than the build and the test together. Its result counts only for a survivor.
+run_equiv() {
+  local id=$1 file line old new proof=$root/dv/mutants/equiv/$1.eqy
+  local copy=$work/$id.equiv
+  rm -f "$work/$id.equiv.result"
+  [ -f "$proof" ] || return 0
+  IFS=$'\t' read -r _ _ _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  rm -rf "$copy"
+  cp -r "$work/gold" "$copy"
+  local status=not-proved
+  if python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
+    sed -e "s#@GOLD@#$work/gold#g" -e "s#@GATE@#$copy#g" "$proof" > "$copy/$id.eqy"
+    if (cd "$copy" && timeout "$limit" eqy -j 2 -f "$id.eqy" > eqy.log 2>&1); then
+      status=equivalent
+    fi
+  fi
+  echo "$status" > "$work/$id.equiv.result"
+}
+
 report() {
   local results=$work/results.tsv id status
   : > "$results"
   for id in "$@"; do
     if [ -f "$work/$id.result" ]; then
-      cat "$work/$id.result" >> "$results"
+      if grep -q $'\tsurvived\t' "$work/$id.result" && grep -qx equivalent "$work/$id.equiv.result" 2>/dev/null; then
+        sed 's/\tsurvived\t/\tequivalent\t/' "$work/$id.result" >> "$results"
+      else
+        cat "$work/$id.result" >> "$results"
+      fi
     else
       echo -e "$id\tnot-run\t-" >> "$results"
     fi
@@ -118,12 +134,13 @@ report() {
 case "${1:-}" in
   prepare) prepare ;;
   one) run_one "$2" ;;
+  equiv) run_equiv "$2" ;;
   report)
     shift
     report "$@"
     ;;
   *)
-    echo "usage: $0 prepare | one ID | report ID..." >&2
+    echo "usage: $0 prepare | one ID | equiv ID | report ID..." >&2
     exit 2
     ;;
 esac
