@@ -145,18 +145,22 @@ is missing and runs it.
 
 `make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
 default. The Verilator models are compiled at `-O1` by sub-makes that draw on the
-same pool, and every mutant is one job of it. The top-level harness starts its test
-processes outside the pool, so it runs half as many tests at once as the pool has
-jobs. Each unit testbench stops with an error when the unit shows no progress (a
-handshake, response or retirement) for a bounded number of cycles. A mutant run
-that reaches the 900-second limit of the mutant script counts as a failure, not as
-a kill.
+same pool, every mutant and every eqy proof is one job of it, and the top-level
+harness takes a slot of the pool, through the make job server, for each test
+process it starts. The longest chains are started first: the top-level models and
+tests, the eqy proofs and the elaboration. Each unit testbench stops with an error
+when the unit shows no progress (a handshake, response or retirement) for a bounded
+number of cycles. A mutant run that reaches the 900-second limit of the mutant
+script counts as a failure, not as a kill.
 
-`.ci/run` on a clean clone of this tree passed in 15 minutes 24 seconds on the
-8-core machine, while one throughput simulation ran beside it. Under
-`taskset -c 0,1` (two cores), a clean run had passed lint, elaboration and the 84
-top-level tests, and had run 25 of the 36 mutants, after 45 minutes, when it was
-stopped. It was not timed to the end.
+The C++ of the Verilator models is compiled through ccache, which `.ci/run`
+installs, with the cache in `build/ccache`. A mutant's build waits for the
+unmutated model of its test, so that it compiles only the files of the mutated
+module and takes the rest from the cache. The eqy proof of a mutant that has one
+runs as its own job beside the mutant's build and test, and counts only if the test
+passes, so the verdicts are those of a proof run after the test.
+
+@TIMING@
 
 ## Known issues
 
