@@ -31,8 +31,12 @@ endif
 all: ci
 
 # one job pool for the whole test command, long chains first
+# The mutant copy is laid out before the pool starts. Make starts the jobs that become ready
+# only after it has gone through every goal, so the proofs would otherwise start last.
 ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target tb-test mutants-equiv elab unit mutants lint model-test numerics formal
+	@dv/mutants/run.sh prepare
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target MUTANT_PREPARED=1 \
+	  tb-test mutants-equiv elab unit mutants lint model-test numerics formal
 
 # lint: every shipped build through Verilator and slang
 lint: $(addprefix lint-rows,$(SHIPPED_ROWS))
@@ -99,7 +103,9 @@ mutants: mutants-equiv $(addprefix mutant-,$(MUTANT_IDS))
 	@dv/mutants/run.sh report $(MUTANT_IDS)
 
 mutants-prepare:
+ifeq ($(MUTANT_PREPARED),)
 	@dv/mutants/run.sh prepare
+endif
 
 mutants-equiv: $(addprefix equiv-,$(MUTANT_PROOFS))
 
