@@ -25,7 +25,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf synth formal clean \
+.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf soak synth formal clean \
   $(addprefix lint-rows,$(SHIPPED_ROWS)) $(addprefix unit-,$(UNITS)) $(addprefix mutant-,$(MUTANT_IDS))
 
 all: ci
@@ -120,6 +120,9 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	+@dv/mutants/run.sh one $*
 
 perf: tb-perf
+
+# randomized workloads over the seeds of dv/tests/cases/soak.list, outside CI
+soak: tb-soak
 
 # ordering models, outside CI
 model:
