@@ -73,6 +73,16 @@ module bza_append_write_chk
   assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid)
   else $error("append write data withdrawn");
 
+  // an address is withdrawn only for a failed append, and a granted one keeps its data
+  a_aw_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && !aw_ready |=> aw_valid || head_valid && failed[head_slot])
+  else $error("append write address withdrawn for a live append");
+
+  a_w_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) in_burst |-> w_valid)
+  else $error("append write data missing after its address was granted");
+
   a_aw_one_burst :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !in_burst)
   else $error("append write address before the previous burst's data");

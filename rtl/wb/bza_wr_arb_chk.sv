@@ -20,7 +20,11 @@ module bza_wr_arb_chk
     input logic [N-1:0] aw_grant,
     input logic [N-1:0] id_known,
     input logic [AXI_ID_W-1:0] writer_id[N],
-    input logic [AXI_ID_W-1:0] known_id[N]
+    input logic [AXI_ID_W-1:0] known_id[N],
+    input logic [N-1:0] writer_aw_valid,
+    input logic [N-1:0] writer_w_valid,
+    input logic [N-1:0] writer_w_ready,
+    input logic [N-1:0] writer_w_last
 );
 
   localparam int unsigned BURSTS = 16;
@@ -116,6 +120,58 @@ module bza_wr_arb_chk
                    beats < (AXI_LEN_W + 1)'(lengths[length_rd]))
   else $error("write arbiter burst missing wlast");
 
+  // writer side of the grant
+  // The result writer steps through the beats of up to three dropped bursts, of at
+  // most 15 beats each, before the data of a granted one, so 64 idle cycles are ample.
+  localparam int unsigned FOLLOW_LIMIT = 64;
+  localparam int unsigned FOLLOW_W = $clog2(FOLLOW_LIMIT + 1);
+  localparam int unsigned GRANTED_W = 5;
+
+  for (genvar index = 0; index < N; index++) begin : g_follow
+    logic writer_aw_done;
+    logic writer_w_done;
+    logic writer_burst_done;
+    logic [GRANTED_W-1:0] granted;
+    logic [FOLLOW_W-1:0] waiting;
+
+    assign writer_aw_done = writer_aw_valid[index] && aw_grant[index];
+    assign writer_w_done = writer_w_valid[index] && writer_w_ready[index];
+    assign writer_burst_done = writer_w_done && writer_w_last[index];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        granted <= '0;
+        waiting <= '0;
+      end else begin
+        granted <= granted + GRANTED_W'(writer_aw_done) - GRANTED_W'(writer_burst_done);
+        if (writer_w_done || granted == '0) begin
+          waiting <= '0;
+        end else if (writer_w_ready[index] && waiting != '1) begin
+          waiting <= waiting + 1'b1;
+        end
+      end
+    end
+
+    a_w_for_withdrawn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writer_w_valid[index] |-> granted != '0 || writer_aw_valid[index])
+    else $error("writer sent data for an address that was not granted");
+
+    a_w_granted_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writer_w_valid[index] && !writer_w_ready[index] && granted != '0 |=> writer_w_valid[index])
+    else $error("writer withdrew the data of a granted burst");
+
+    a_w_follows :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting < FOLLOW_W'(FOLLOW_LIMIT))
+    else $error("granted burst got no data from its writer");
+
+    a_granted_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !writer_burst_done || granted != '0)
+    else $error("writer ended a burst that was not granted");
+  end
+
 endmodule
 
 bind bza_wr_arb bza_wr_arb_chk #(
@@ -138,5 +194,9 @@ bind bza_wr_arb bza_wr_arb_chk #(
     .aw_grant(aw_grant),
     .id_known(id_known),
     .writer_id(aw_id),
-    .known_id(id_of)
+    .known_id(id_of),
+    .writer_aw_valid(aw_valid),
+    .writer_w_valid(w_valid),
+    .writer_w_ready(w_ready),
+    .writer_w_last(w_last)
 );
