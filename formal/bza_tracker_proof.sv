@@ -1,8 +1,8 @@
 module bza_tracker_proof
   import bza_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 4,
-    parameter int unsigned READ_CHECKS = 2
+    parameter int unsigned ENTRIES = TRACK_ENTRIES,
+    parameter int unsigned READ_CHECKS = NUM_READ_CHECKS
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,7 +1,7 @@
 [options]
 mode prove
 timeout 300
-depth 8
+depth 2
 
 [engines]
 smtbmc yices

@@ -33,39 +33,35 @@ module bza_tracker_chk
     input logic [ENTRIES-1:0] older_q[ENTRIES]
 );
 
-  localparam int unsigned RANK_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
 
-  // shadow table, ordered by rank instead of an age matrix
-  logic [ENTRIES-1:0] shadow_occupied;
-  logic [ENTRIES-1:0][JOB_W-1:0] shadow_job;
-  logic [ENTRIES-1:0][ADDR_W-1:0] shadow_first;
-  logic [ENTRIES-1:0][ADDR_W-1:0] shadow_last;
-  logic [ENTRIES-1:0][RANK_W-1:0] shadow_rank;
-  logic [ENTRIES-1:0] survive;
-  logic [COUNT_W-1:0] survivors;
-  logic [COUNT_W-1:0] occupied_count;
-  logic [ENTRIES-1:0][COUNT_W-1:0] younger_rank;
+  // A proof watches one entry and one pair of entries, held in registers whose
+  // initial values the solver picks. Simulation watches every entry and pair.
+`ifdef FORMAL
+  localparam int unsigned WATCHED = 1;
+`else
+  localparam int unsigned WATCHED = ENTRIES;
+`endif
+
   logic reserve;
 
   assign reserve = rsv_valid && rsv_ready;
 
+  // occupied entries from the reservation port
+  logic [ENTRIES-1:0] shadow_occupied;
+  logic [ENTRIES-1:0] survive;
+  logic [COUNT_W-1:0] occupied_count;
+
+  // Release compares the tracker's own job numbers, which a_contents ties to the
+  // reservations, so the occupancy proof needs no copy of the table.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       survive[i] = shadow_occupied[i] && !(free_valid && free_entry == TRACK_W'(i))
-          && !(release_valid && shadow_job[i] == release_job);
+          && !(release_valid && job_q[i] == release_job);
     end
-    survivors = '0;
     occupied_count = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      survivors += COUNT_W'(survive[i]);
       occupied_count += COUNT_W'(shadow_occupied[i]);
-    end
-    for (int i = 0; i < ENTRIES; i++) begin
-      younger_rank[i] = '0;
-      for (int j = 0; j < ENTRIES; j++) begin
-        younger_rank[i] += COUNT_W'(survive[j] && shadow_rank[j] < shadow_rank[i]);
-      end
     end
   end
 
@@ -74,50 +70,7 @@ module bza_tracker_chk
       shadow_occupied <= '0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (reserve && rsv_entry == TRACK_W'(i)) begin
-          shadow_occupied[i] <= 1'b1;
-          shadow_job[i] <= rsv_job;
-          shadow_first[i] <= rsv_first;
-          shadow_last[i] <= rsv_last;
-          shadow_rank[i] <= RANK_W'(survivors);
-        end else begin
-          shadow_occupied[i] <= survive[i];
-          shadow_rank[i] <= RANK_W'(younger_rank[i]);
-        end
-      end
-    end
-  end
-
-  // expected holds
-  logic [READ_CHECKS-1:0] expect_read_hold;
-  logic expect_write_hold;
-
-  function automatic logic overlaps(
-      input logic [ADDR_W-1:0] first_a, input logic [ADDR_W-1:0] last_a,
-      input logic [ADDR_W-1:0] first_b, input logic [ADDR_W-1:0] last_b);
-    return first_a <= last_b && first_b <= last_a;
-  endfunction
-
-  always_comb begin
-    for (int port = 0; port < READ_CHECKS; port++) begin
-      expect_read_hold[port] = 1'b0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (shadow_occupied[i] && shadow_job[i] != read_job[port] && overlaps(
-                read_first[port], read_last[port], shadow_first[i], shadow_last[i]
-            )) begin
-          expect_read_hold[port] = read_valid[port];
-        end
-      end
-    end
-    expect_write_hold = 1'b0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      for (int j = 0; j < ENTRIES; j++) begin
-        if (shadow_occupied[i] && shadow_job[i] != write_job && overlaps(
-                write_first, write_last, shadow_first[i], shadow_last[i]
-            ) && shadow_occupied[j] && shadow_job[j] == write_job &&
-                shadow_rank[i] < shadow_rank[j]) begin
-          expect_write_hold = write_valid;
-        end
+        shadow_occupied[i] <= survive[i] || reserve && rsv_entry == TRACK_W'(i);
       end
     end
   end
@@ -152,12 +105,6 @@ module bza_tracker_chk
   else $error("tracker range ends before it starts");
 `endif
 
-  for (genvar port = 0; port < READ_CHECKS; port++) begin : g_read
-    a_read_hold :
-    assert property (@(posedge clk) !rst_n || read_hold[port] == expect_read_hold[port])
-    else $error("tracker read hold differs from the overlap rule");
-  end
-
   // allocation
   a_quiet_in_reset :
   assert property (@(posedge clk) rst_n || !rsv_ready)
@@ -176,46 +123,121 @@ module bza_tracker_chk
   assert property (@(posedge clk) !rst_n || occupied_q == shadow_occupied)
   else $error("tracker occupied set differs from the reservations");
 
-  a_write_hold :
-  assert property (@(posedge clk) !rst_n || write_hold == expect_write_hold)
-  else $error("tracker write hold differs from the order rule");
+  // stored ranges
+  for (genvar w = 0; w < WATCHED; w++) begin : g_watch
+    logic [TRACK_W-1:0] entry;
+    logic [JOB_W-1:0] watch_job;
+    logic [ADDR_W-1:0] watch_first;
+    logic [ADDR_W-1:0] watch_last;
+    logic contents_match;
 
-  // stored ranges and order
-  logic [ENTRIES-1:0] contents_match;
-  logic [ENTRIES-1:0][ENTRIES-1:0] age_match;
+`ifdef FORMAL
+    always_ff @(posedge clk) begin
+      entry <= entry;
+    end
+`else
+    assign entry = TRACK_W'(w);
+`endif
+
+    always_ff @(posedge clk) begin
+      if (reserve && rsv_entry == entry) begin
+        watch_job   <= rsv_job;
+        watch_first <= rsv_first;
+        watch_last  <= rsv_last;
+      end
+    end
+
+    assign contents_match = job_q[entry] == watch_job && first_q[entry] == watch_first
+        && last_q[entry] == watch_last;
+
+    a_contents :
+    assert property (@(posedge clk)
+        !rst_n || 32'(entry) >= ENTRIES || !shadow_occupied[entry] || contents_match)
+    else $error("tracker entry differs from its reservation");
+  end
+
+  // reservation order, one bit per pair
+  for (genvar a = 0; a < WATCHED; a++) begin : g_order
+    for (genvar b = 0; b < WATCHED; b++) begin : g_pair
+      logic [TRACK_W-1:0] this_entry;
+      logic [TRACK_W-1:0] other_entry;
+      logic this_older;
+      logic pair_live;
+
+`ifdef FORMAL
+      always_ff @(posedge clk) begin
+        this_entry  <= this_entry;
+        other_entry <= other_entry;
+      end
+`else
+      assign this_entry  = TRACK_W'(a);
+      assign other_entry = TRACK_W'(b);
+`endif
+
+      // the later of two reservations is the younger
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          this_older <= 1'b0;
+        end else if (reserve && rsv_entry == other_entry) begin
+          this_older <= 1'b1;
+        end else if (reserve && rsv_entry == this_entry) begin
+          this_older <= 1'b0;
+        end
+      end
+
+      assign pair_live = this_entry != other_entry && 32'(this_entry) < ENTRIES
+          && 32'(other_entry) < ENTRIES && shadow_occupied[this_entry]
+          && shadow_occupied[other_entry];
+
+      a_age :
+      assert property (@(posedge clk)
+          !rst_n || !pair_live || older_q[this_entry][other_entry] == this_older)
+      else $error("tracker age matrix differs from the reservation order");
+    end
+  end
+
+  // holds against the rules applied to the table
+  logic [READ_CHECKS-1:0] expect_read_hold;
+  logic expect_write_hold;
+
+  function automatic logic overlaps(
+      input logic [ADDR_W-1:0] first_a, input logic [ADDR_W-1:0] last_a,
+      input logic [ADDR_W-1:0] first_b, input logic [ADDR_W-1:0] last_b);
+    return first_a <= last_b && first_b <= last_a;
+  endfunction
 
   always_comb begin
+    for (int port = 0; port < READ_CHECKS; port++) begin
+      expect_read_hold[port] = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (occupied_q[i] && job_q[i] != read_job[port] && overlaps(
+                read_first[port], read_last[port], first_q[i], last_q[i]
+            )) begin
+          expect_read_hold[port] = read_valid[port];
+        end
+      end
+    end
+    expect_write_hold = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      contents_match[i] = job_q[i] == shadow_job[i] && first_q[i] == shadow_first[i]
-          && last_q[i] == shadow_last[i];
       for (int j = 0; j < ENTRIES; j++) begin
-        age_match[i][j] = i == j || !occupied_q[i] || !occupied_q[j]
-            || older_q[i][j] == (shadow_rank[i] < shadow_rank[j]);
+        if (occupied_q[i] && job_q[i] != write_job && overlaps(
+                write_first, write_last, first_q[i], last_q[i]
+            ) && occupied_q[j] && job_q[j] == write_job && older_q[i][j]) begin
+          expect_write_hold = write_valid;
+        end
       end
     end
   end
 
-  a_age :
-  assert property (@(posedge clk) !rst_n || &age_match)
-  else $error("tracker age matrix differs from the reservation order");
-
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-    a_contents :
-    assert property (@(posedge clk) !rst_n || !shadow_occupied[i] || contents_match[i])
-    else $error("tracker entry differs from its reservation");
-
-    a_rank_bound :
-    assert property (@(posedge clk)
-        !rst_n || !shadow_occupied[i] || COUNT_W'(shadow_rank[i]) < occupied_count)
-    else $error("tracker shadow rank out of range");
-
-    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_pair
-      a_rank_unique :
-      assert property (@(posedge clk) !rst_n || !shadow_occupied[i] || !shadow_occupied[j]
-          || shadow_rank[i] != shadow_rank[j])
-      else $error("tracker shadow ranks collide");
-    end
+  for (genvar port = 0; port < READ_CHECKS; port++) begin : g_read
+    a_read_hold :
+    assert property (@(posedge clk) !rst_n || read_hold[port] == expect_read_hold[port])
+    else $error("tracker read hold differs from the overlap rule");
   end
+
+  a_write_hold :
+  assert property (@(posedge clk) !rst_n || write_hold == expect_write_hold)
+  else $error("tracker write hold differs from the order rule");
 
 endmodule
 
