@@ -2,9 +2,9 @@ Formal proofs
 =============
 
 The pending-write tracker and the KV reorder buffer are proved with SymbiYosys at
-small sizes. ``make formal`` runs both proofs and fails unless each ends in a full
-proof. A counterexample, an induction step that does not close, a run past its
-300-second time-out or a missing ``sby`` fails the target.
+their shipped sizes. ``make formal`` runs both proofs and fails unless each ends in
+a full proof. A counterexample, an induction step that does not close, a run past
+its 300-second time-out or a missing ``sby`` fails the target.
 
 Every property is a clocked ``assert property`` of one expression, because the
 Yosys front end (``read_slang``) does not take implications or sequences. The same
@@ -23,14 +23,31 @@ Write tracker
 -------------
 
 The proof top (``bza_tracker_proof``) connects the tracker's interfaces to free
-inputs. The tracker is built with four entries and two read check ports. Addresses
-keep their full 64 bits and job numbers their 6 bits.
+inputs. The tracker is built at its shipped size, with ``TRACK_ENTRIES`` (16)
+entries and ``NUM_READ_CHECKS`` (8) read check ports. Addresses keep their full 64
+bits and job numbers their 6 bits.
 
-The checker builds its own table from the reservation port alone. It stores the
-job and range of each reservation at the entry that the tracker returned, and
-orders the occupied entries by rank, which is the number of occupied entries
-reserved before each one. The holds are compared with this table, so the age matrix
-of the tracker is checked against an independent ordering.
+The checker builds its own occupied set from the reservation, free and release
+ports. It does not copy the table. It watches one entry and one pair of entries
+instead. For the watched entry it stores the job, first byte and last byte of the
+latest reservation returned at that entry. For the watched pair it keeps one bit
+that is set when the second entry is reserved and cleared when the first is
+reserved. The bit therefore tells which of the two was reserved earlier. Neither
+uses the tracker's age matrix or its choice of the lowest vacant entry.
+
+In the proof the watched entry and the two entries of the pair are registers with
+no reset that keep their value. The solver picks them with the rest of the initial
+state, in the base case and in the induction step, so the proof holds for every
+entry and every pair of entries. In simulation the checker watches all 16 entries
+and all 256 ordered pairs.
+
+The holds are compared with the read and write rules applied to the tracker's own
+registers. Because ``a_occupied``, ``a_contents`` and ``a_age`` prove that these
+registers match the reservations for every entry and pair, the holds match the
+rules applied to the reservations. Each of the eight read check ports has its own
+assertion, and no argument about identical ports is needed. The occupied set of
+the checker drops the entries of a released job by comparing the tracker's job
+registers, which ``a_contents`` ties to the reservations.
 
 .. list-table:: Tracker assumptions
    :header-rows: 1
@@ -63,19 +80,20 @@ of the tracker is checked against an independent ordering.
      - The tracker's occupied set equals the checker's, after any mix of
        reservation, free and release in one cycle.
    * - ``a_contents``
-     - An occupied entry holds the job, first byte and last byte of its
-       reservation.
+     - The watched entry, while occupied, holds the job, first byte and last byte
+       of its latest reservation.
    * - ``a_age``
-     - For every two occupied entries, the age matrix says that the first was
-       reserved before the second exactly when its rank is lower.
-   * - ``a_rank_bound``, ``a_rank_unique``
-     - Ranks of occupied entries are distinct and below the number of occupied
-       entries. These strengthen the induction.
+     - For the watched pair of distinct occupied entries, the age matrix says that
+       the first was reserved before the second exactly when it was.
    * - ``a_read_hold``
-     - Every read hold equals the read rule applied to the checker's table.
+     - Each of the eight read holds equals the read rule applied to the table.
    * - ``a_write_hold``
-     - The write hold equals the write rule applied to the checker's table, with
-       age taken from the ranks.
+     - The write hold equals the write rule applied to the table and the age
+       matrix.
+
+The proof closes at depth 2. Yosys samples each clocked assertion and assumption
+in a register. At depth 1 the induction step therefore assumes the properties only
+of those registers, and it fails on ``a_contents``.
 
 Reorder buffer
 --------------
@@ -119,17 +137,20 @@ Results
      - k
      - Result
    * - ``tracker``
-     - 4 entries, 2 read checks
+     - 16 entries, 8 read checks
      - smtbmc yices
-     - 8
-     - proved, 23 s
+     - 2
+     - proved, 13 s
    * - ``reorder``
      - 8 slots
      - smtbmc yices
      - 12
      - proved, 1 s
 
-The times are wall-clock times of one run on a shared machine. An attempt to prove the
-tracker at its shipped size (16 entries, eight read checks) did not close its
-induction step within 10 minutes and is not part of the target. Progress (that an
-allocated slot or entry is eventually freed) is not proved.
+Both results were measured by ``make formal``. The times are wall-clock times of
+one run on a shared machine.
+
+Progress is not proved. The tracker frees an entry only when the append path frees
+or releases it after the write responses return. A bound on how long an entry stays
+occupied depends on the append path and the memory. The same holds for the
+slots of the reorder buffer.
