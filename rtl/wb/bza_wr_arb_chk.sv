@@ -121,11 +121,11 @@ module bza_wr_arb_chk
   else $error("write arbiter burst missing wlast");
 
   // writer side of the grant
-  // The result writer steps through the beats of up to three dropped bursts, of at
-  // most 15 beats each, before the data of a granted one, so 64 idle cycles are ample.
+  // A writer may go 64 cycles with wready offered and no beat, because the result
+  // writer first steps through up to three dropped bursts of at most 15 beats each.
   localparam int unsigned FOLLOW_LIMIT = 64;
   localparam int unsigned FOLLOW_W = $clog2(FOLLOW_LIMIT + 1);
-  localparam int unsigned GRANTED_W = 5;
+  localparam int unsigned GRANTED_W = $clog2(BURSTS + 1);
 
   for (genvar index = 0; index < N; index++) begin : g_follow
     logic writer_aw_done;
@@ -152,10 +152,10 @@ module bza_wr_arb_chk
       end
     end
 
-    a_w_for_withdrawn :
+    a_w_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
         writer_w_valid[index] |-> granted != '0 || writer_aw_valid[index])
-    else $error("writer sent data for an address that was not granted");
+    else $error("writer sent data with no address offered or granted");
 
     a_w_granted_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,7 +166,7 @@ module bza_wr_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n) waiting < FOLLOW_W'(FOLLOW_LIMIT))
     else $error("granted burst got no data from its writer");
 
-    a_granted_bound :
+    a_burst_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
         !writer_burst_done || granted != '0)
     else $error("writer ended a burst that was not granted");
