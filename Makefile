@@ -15,14 +15,28 @@ MUTANT_IDS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" 'NR > 1 && (units ==
 # compiles in about half the time of Verilator's default -Os, and the benches run no slower.
 UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# compiler cache for the Verilator models, shared with the mutant copies of the tree
+# A mutant changes the C++ of one module, so once the unmutated model has filled the cache
+# the mutant's build compiles only those files. Paths under the tree are hashed relative to
+# the build folder, which is laid out alike in every copy.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 .PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf soak synth formal clean \
   $(addprefix lint-rows,$(SHIPPED_ROWS)) $(addprefix unit-,$(UNITS)) $(addprefix mutant-,$(MUTANT_IDS))
 
 all: ci
 
 # one job pool for the whole test command, long chains first
+# The mutant copy is laid out before the pool starts. Make starts the jobs that become ready
+# only after it has gone through every goal, so the proofs would otherwise start last.
 ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target elab tb-test mutants unit lint model-test numerics formal
+	@dv/mutants/run.sh prepare
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target MUTANT_PREPARED=1 \
+	  tb-test mutants-equiv elab unit mutants lint model-test numerics formal
 
 # lint: every shipped build through Verilator and slang
 lint: $(addprefix lint-rows,$(SHIPPED_ROWS))
@@ -60,13 +74,11 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 unit: $(addprefix unit-,$(UNITS))
 
-# The harness runs its own test processes outside the job pool, so it gets half the pool.
-TB_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
-TB_ARGS := TB_BUILD=$(BUILD)/tb TB_JOBS=$(TB_JOBS)
+# top-level harness, whose test processes take their slots from the job pool
+TB_BUILD := $(BUILD)/tb
+TB_JOBS ?= $(JOBS)
+include dv/tb/tb.mk
 MODEL_ARGS := MODEL_BUILD=$(BUILD)/model_tb NUMERICS_BUILD=$(BUILD)/numerics
-
-tb-test:
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) test
 
 model-test:
 	@$(MAKE) --no-print-directory -f dv/model/model.mk $(MODEL_ARGS) test
@@ -78,22 +90,39 @@ test: tb-test mutants unit model-test numerics
 
 # one-line faults of dv/mutants/mutants.tsv, each run against its unit testbench or one
 # top-level test in a copy of the committed tree
+# A mutant waits for the unmutated model of its test, so that its own build finds the rest of
+# that model in the compiler cache.
+# The eqy proofs are the longest of these jobs, so they are started first.
 export MUTANT_WORK ?= $(abspath $(BUILD)/mutants)
+MUTANT_MODEL = $(if $(filter tb:%,$(1)),$(TB_BIN8),$(BUILD)/unit/$(1:unit-%=%)/tb_$(1:unit-%=%))
+MUTANT_PROOFS := $(filter $(MUTANT_IDS),$(basename $(notdir $(wildcard dv/mutants/equiv/*.eqy))))
 
-mutants:
-	@dv/mutants/run.sh prepare
-	@$(MAKE) --no-print-directory $(addprefix mutant-,$(MUTANT_IDS))
+.PHONY: mutants-prepare mutants-equiv $(addprefix equiv-,$(MUTANT_PROOFS))
+
+mutants: mutants-equiv $(addprefix mutant-,$(MUTANT_IDS))
 	@dv/mutants/run.sh report $(MUTANT_IDS)
+
+mutants-prepare:
+ifeq ($(MUTANT_PREPARED),)
+	@dv/mutants/run.sh prepare
+endif
+
+mutants-equiv: $(addprefix equiv-,$(MUTANT_PROOFS))
+
+$(addprefix equiv-,$(MUTANT_PROOFS)): equiv-%: mutants-prepare
+	@dv/mutants/run.sh equiv $*
+
+MUTANT_TESTS := $(shell awk -F'\t' 'NR > 1 { print $$1 "=" $$9 }' dv/mutants/mutants.tsv)
+$(foreach pair,$(filter $(addsuffix =%,$(MUTANT_IDS)),$(MUTANT_TESTS)),$(eval \
+  mutant-$(firstword $(subst =, ,$(pair))): mutants-prepare $(call MUTANT_MODEL,$(lastword $(subst =, ,$(pair))))))
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	+@dv/mutants/run.sh one $*
 
-perf:
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) tb-perf
+perf: tb-perf
 
 # randomized workloads over the seeds of dv/tests/cases/soak.list, outside CI
-soak:
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk $(TB_ARGS) tb-soak
+soak: tb-soak
 
 # ordering models, outside CI
 model:
@@ -134,9 +163,8 @@ TIMING_lane_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/b
 TIMING_softmax_TOP := bza_softmax_rows
 TIMING_softmax_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/bza_prefix_add.sv rtl/compute/bza_mul_add.sv rtl/compute/bza_exp2_table.sv rtl/compute/bza_exp2.sv rtl/compute/bza_acc_lane.sv rtl/compute/bza_softmax_rows.sv
 TIMING_softmax_PARAMS := ROWS 1
-TIMING_score_TOP := bza_dot_rows
-TIMING_score_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/bza_prefix_add.sv rtl/compute/bza_csa_tree.sv rtl/compute/bza_mul_add.sv rtl/compute/bza_dot_rows.sv
-TIMING_score_PARAMS := ROWS 1
+TIMING_score_TOP := bza_dot_row
+TIMING_score_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/bza_prefix_add.sv rtl/compute/bza_csa_tree.sv rtl/compute/bza_mul_add.sv rtl/compute/bza_dot_row.sv
 FLOW_HOME ?= /opt/orfs/flow
 
 timing-%:
@@ -165,7 +193,22 @@ SYNTH_qload_TOP := bza_qload
 SYNTH_softmax_TOP := bza_softmax
 SYNTH_wb_TOP := bza_wb
 SYNTH_score_TOP := bza_score
+SYNTH_score_row_TOP := bza_score_row
+SYNTH_score_rows4_TOP := bza_score
+SYNTH_score_rows4_PARAMS := ROWS 4
+SYNTH_score_rows16_TOP := bza_score
+SYNTH_score_rows16_PARAMS := ROWS 16
 SYNTH_pv_TOP := bza_pv
+SYNTH_pv_LOOP := *u_lanes/u_lanes/*_q*
+# the PV array at 32 rows takes hours, because the front end makes one module per
+# instance and ABC maps each lane group on its own, so one row and a two-row array
+# are built too
+SYNTH_pv-row_TOP := bza_pv_row
+SYNTH_pv-row_LOOP := $(SYNTH_pv_LOOP)
+SYNTH_PV_ROWS ?= 2
+SYNTH_pv-rows_TOP := bza_pv
+SYNTH_pv-rows_PARAMS = ROWS $(SYNTH_PV_ROWS)
+SYNTH_pv-rows_LOOP := $(SYNTH_pv_LOOP)
 SYNTH_fetch_TOP := bza_fetch
 SYNTH_front_TOP := bza_front
 SYNTH_sched_TOP := bza_sched
@@ -192,7 +235,7 @@ synth-%:
 	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
-	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc \
+	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc LOOP_CELLS='$(SYNTH_$*_LOOP)' \
 	  openroad -exit -no_init syn/synth_report.tcl > $(BUILD)/synth/$*/report.log 2>&1; \
 	  status=$$?; sed -n '/^unit /,$$p' $(BUILD)/synth/$*/report.log; exit $$status
 

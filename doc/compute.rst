@@ -10,9 +10,12 @@ fixed-latency pipelines without stalls. The arithmetic is the bit-exact numerics
 :doc:`interface` (section "Numerics"), and the stream contracts are those of
 :doc:`microarchitecture` (section "Compute stream contracts").
 
-The row count is the parameter ``ROWS`` (default 32). Every row-wide structure is
-written as arrays with loops rather than as instance arrays, so the simulation model
-stays the same size for any ``ROWS``.
+The row count is the parameter ``ROWS`` (default 32). The softmax writes every
+row-wide structure as arrays with loops rather than as instance arrays, so its
+simulation model stays the same size for any ``ROWS``. The score array and the PV
+array are instance arrays of rows instead: synthesis then maps every row as a module
+of its own, no register drives more than one row, and no synthesized module of the PV
+array holds more than 32 accumulator lanes (see Rows and PV accumulator array).
 
 Ports
 -----
@@ -59,7 +62,7 @@ Cycle numbers are counted from the cycle in which a token is valid on ``kv``.
    * - accumulate
      - 25
    * - ``drain.valid`` after a token with ``last`` set
-     - 27
+     - 26
 
 V is therefore held in the reorder buffers for 21 cycles after its K is sent.
 
@@ -82,10 +85,37 @@ as well, so the fetch unit may send a partition's first token in the cycle after
 sees the commit. The shadow set keeps its content after a swap, so a commit without
 writes makes the previous set active again.
 
+Rows
+~~~~
+
+``bza_score`` holds the input token register, the swap state, both pre-scale
+factors, the masks, the token sideband and the page factor. Every row is an instance
+of ``bza_score_row`` in a generate loop, and contains the row's active and shadow Q
+sets and its dot product pipeline (``bza_dot_row``). A row also keeps its own copy of
+the registers that all rows read, so that each copy drives the pins of one row only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register in every row
+     - Copy of
+   * - ``in_valid``, ``in_last``, ``in_key``
+     - the K token input register (valid, ``last`` and the 1,024 bits of K)
+   * - ``swap_due``, ``shadow_full``
+     - the swap state of ``bza_score``, which still drives ``shadow_free``
+   * - ``factor_sig_q``, ``factor_exp_q``
+     - the last register of the page factor, read in stage 8
+
+The copies are loaded from the same inputs as the originals, so the rows swap their
+Q sets in the same cycle as ``bza_score`` swaps the factor. The loader's write beat,
+``commit`` and the row select (``wr_valid`` with ``wr_row``) reach the rows without a
+register, because a swap in the cycle of a commit takes that cycle's beat.
+
 Dot product rows
 ~~~~~~~~~~~~~~~~
 
-Each row is an 11-stage pipeline (``bza_dot_rows``). Stage numbers below count from
+Each row is an 11-stage pipeline (``bza_dot_row``). Stage numbers below count from
 the Q stage.
 
 .. list-table::
@@ -125,14 +155,16 @@ the Q stage.
 
 The page factor sig_c is formed once per token from the active factor and the
 token's K scale in three stages (capture, partial products, rounding) and waits in
-registers until the rows reach stage 8.
+registers until the rows reach stage 8. The last of these registers is the copy in
+each row.
 
 Masks
 ~~~~~
 
 Masks are formed in the Q stage and travel with the token. Row r = 8i + g is masked
 when the token is a kill token, when i is not below ``qtok``, or when ``pos`` is above
-``mask_base`` + i. A masked row's score is not defined.
+``mask_base`` + i. The test is made once per query token i and copied to its eight
+rows. A masked row's score is not defined.
 
 Online softmax
 --------------
@@ -270,12 +302,35 @@ this.
 PV accumulator array
 --------------------
 
-The array has one lane per row and dimension. The prob beat and the V data are
-registered on entry, the V elements are decoded once for all rows, and each lane
-forms its term sig_pv x m_v with the sign of v, scaled by 2^8 in two's complement.
-The +1 of a negated term is folded into the product (T - 1 is formed and the result
-inverted), so no carry chain follows the multiply. A V element that decodes as zero
-and a row without a term add nothing.
+The array has one lane per row and dimension. It is built from one ``bza_pv_row`` per
+row, and each row from four ``bza_pv_lanes`` groups, one per quarter row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``bza_pv``
+     - 1
+     - V register and decode, drain valid, kill flag and sideband, row select of the
+       drain read
+   * - ``bza_pv_row``
+     - ``ROWS``
+     - end state of the row, quarter select of the drain read
+   * - ``bza_pv_lanes``
+     - 4 ``ROWS``
+     - copy of the row's prob beat, 32 term multipliers, 32 accumulator lanes and
+       their drain copy
+
+The V data is registered once and its elements are decoded for all rows. Every lane
+group registers its own copy of the prob beat fields of its row (valid, first, term
+flag, sig_pv, exponent and the end mark), so no control register drives more than
+the 32 lanes of one group. Each lane forms its term sig_pv x m_v with the sign of v,
+scaled by 2^8 in two's complement. The +1 of a negated term is folded into the
+product (T - 1 is formed and the result inverted), so no carry chain follows the
+multiply. A V element that decodes as zero and a row without a term add nothing.
 
 Accumulate loop
 ~~~~~~~~~~~~~~~
@@ -300,11 +355,20 @@ Drain set
 
 At a token with ``last`` set, the end states and the token's sideband are loaded in
 the cycle of the prob beat and the accumulators three cycles later, when the last
-add is complete. ``drain.valid`` rises in the next cycle and falls in the cycle after
-``free``. For a kill token the accumulators are not copied and ``drain.kill`` is set.
-A read presents ``rd_row`` and ``rd_quarter``; ``rd_acc[i]`` (lane 32 ``rd_quarter``
-+ i) and ``rd_state`` follow one cycle later. The value and exponent of an
-accumulator whose empty flag is set are not defined.
+add is complete. ``drain.valid`` rises in the cycle of that load, because a read
+reaches the drain copy two cycles after its address at the earliest, and falls in the
+cycle after ``free``. For a kill token the accumulators are not copied and ``drain.kill`` is set.
+Every lane group keeps the drain copy of its own 32 accumulators and every row its
+own end state, each loaded by its own copy of the end mark.
+
+The read is the two-stage pipeline of :doc:`microarchitecture` (section "Compute
+stream contracts"), and both stages move only with ``rd_enable``. In the first stage
+every lane group registers whether it holds the addressed quarter row
+(``rd_row``, ``rd_quarter``) and every row whether it holds the addressed row. In the
+second stage each group gates its drain copy with that flag, each row ORs its four
+groups, and ``bza_pv`` ORs the rows in one balanced tree per bit into the ``rd_acc``
+and ``rd_state`` registers. ``rd_acc[i]`` holds lane 32 ``rd_quarter`` + i. The value
+and exponent of an accumulator whose empty flag is set are not defined.
 
 Prefix adders
 -------------
@@ -361,7 +425,45 @@ through the shift controls to A.
      - +1.39 ns
 
 The whole softmax at 32 rows is timed by ``make synth`` (see Pipelining the
-recurrence). The score array and the PV array have not been synthesized at 32 rows.
+recurrence). The PV array has not been synthesized at 32 rows.
+
+Score array
+~~~~~~~~~~~
+
+One score row (``bza_score_row`` at full width) and the score array at fewer rows
+were synthesized with the stock flow and timed before placement at the slow corner,
+3.0 ns clock, IO delays of 20%, on data pins. In every build the worst path lies in
+stage 1 of a row. It starts at a bit of the row's K register and runs through the
+E4M3 decode, the exponent-key add and the maximum of a group of 16 keys to
+``group_q1``. The 129-operand tree of stage 3 and the Q write and swap paths from
+the ports have more slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 15 15 15
+
+   * - Build
+     - Target
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack
+   * - one row
+     - ``make synth-score_row``
+     - 177,226
+     - 21,046
+     - +1.34 ns
+   * - array, 4 rows
+     - ``make synth-score_rows4``
+     - 715,777
+     - 85,334
+     - +1.30 ns
+
+A row has about 177,000 cells, of which the Q sets, the input copies and the key
+decode take 21,700. The shared part of ``bza_score`` (masks, sideband, swap state
+and the page factor) has about 11,400 cells at 4 rows. Yosys spent about 200 s of
+CPU time per row at one and at four rows, with a peak of 1.6 GB at four rows, so the
+array at 32 rows (about 5.7 million cells) has not been run through ``make
+synth-score``.
 
 Assertions
 ----------
@@ -380,8 +482,8 @@ Assertions
        ``V_PULL_LATENCY`` cycles before its prob beat; a masked row carries no term;
        at most one partition end in the pipeline
    * - ``bza_pv_chk``
-     - the drain set is not loaded while valid; ``free`` only while valid;
-       ``drain.valid`` four cycles after the last prob beat
+     - the drain set is not loaded while valid; ``free`` only while valid; the drain
+       set held valid from the fourth cycle after the last prob beat
 
 The checkers are listed in ``rtl/compute/compute_chk.f`` and bound with ``bind``.
 

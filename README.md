@@ -70,7 +70,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 |---|---|---|---|
 | top-level tests, CI list | 84 of 84 pass | all | `make test` |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
-| formal proofs: write tracker (4 entries, 2 read checks), reorder buffer (8 slots) | both proved by k-induction | proved | `make formal` |
+| formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots) | both proved by k-induction | proved | `make formal` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
@@ -146,18 +146,22 @@ is missing and runs it.
 
 `make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
 default. The Verilator models are compiled at `-O1` by sub-makes that draw on the
-same pool, and every mutant is one job of it. The top-level harness starts its test
-processes outside the pool, so it runs half as many tests at once as the pool has
-jobs. Each unit testbench stops with an error when the unit shows no progress (a
-handshake, response or retirement) for a bounded number of cycles. A mutant run
-that reaches the 900-second limit of the mutant script counts as a failure, not as
-a kill.
+same pool, every mutant and every eqy proof is one job of it, and the top-level
+harness takes a slot of the pool, through the make job server, for each test
+process it starts. The longest chains are started first: the top-level models and
+tests, the eqy proofs and the elaboration. Each unit testbench stops with an error
+when the unit shows no progress (a handshake, response or retirement) for a bounded
+number of cycles. A mutant run that reaches the 900-second limit of the mutant
+script counts as a failure, not as a kill.
 
-`.ci/run` on a clean clone of this tree passed in 15 minutes 24 seconds on the
-8-core machine, while one throughput simulation ran beside it. Under
-`taskset -c 0,1` (two cores), a clean run had passed lint, elaboration and the 84
-top-level tests, and had run 25 of the 36 mutants, after 45 minutes, when it was
-stopped. It was not timed to the end.
+The C++ of the Verilator models is compiled through ccache, which `.ci/run`
+installs, with the cache in `build/ccache`. A mutant's build waits for the
+unmutated model of its test, so that it compiles only the files of the mutated
+module and takes the rest from the cache. The eqy proof of a mutant that has one
+runs as its own job beside the mutant's build and test, and counts only if the test
+passes, so the verdicts are those of a proof run after the test.
+
+@TIMING@
 
 ## Known issues
 
@@ -182,10 +186,9 @@ stopped. It was not timed to the end.
   synthesis figures. No layout has been run.
 - `make coverage` is not part of `make ci`, because on its own it took 25 minutes
   with at most two processes at a time on the shared 8-core machine.
-- The write tracker is proved with four entries and two read check ports. At the
-  shipped 16 entries and 8 check ports the k-induction did not finish in 13
-  minutes. Progress (an entry or reorder slot is freed in bounded time) is not
-  proved.
+- Progress (an entry of the write tracker or a reorder slot is freed in bounded
+  time) is not proved. The tracker and the reorder buffer are proved only for
+  safety, at their shipped sizes.
 - The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
   RAM macro, because the token merge looks it up combinationally.
 - `make ci` took 15 minutes 24 seconds on 8 cores with one other simulation
