@@ -402,7 +402,8 @@ void Scoreboard::on_write_beat(WriteBurst &burst, int, uint64_t addr, const uint
     Job &job = *found->second;
     if (job.record_issued) TB_ERROR("second record for job %u", job.index);
     for (const auto &[other_index, other] : active_) {
-      if (other->desc.seq == job.desc.seq && other->serial < job.serial && !other->record_issued)
+      if (other->desc.seq == job.desc.seq && other->serial < job.serial && !other->record_issued &&
+          !other->expect.unread && !job.expect.unread)
         TB_ERROR("record of job %u (sequence %u) written before the record of older job %u", job.index,
                  job.desc.seq, other_index);
     }
@@ -567,7 +568,7 @@ void Scoreboard::complete(Job &job, const Record &record, bool lost) {
   job.done = true;
   job.record_lost = lost;
   job.record_cycle = cycle_;
-  if (record.tag != job.desc.tag)
+  if (!job.expect.unread && record.tag != job.desc.tag)
     TB_ERROR("record of job %u carries tag 0x%08x, descriptor tag 0x%08x", job.index, record.tag,
              job.desc.tag);
   if (record.zero != 0) TB_ERROR("record of job %u has 0x%08x in its zero word", job.index, record.zero);

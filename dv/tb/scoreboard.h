@@ -22,6 +22,7 @@ struct Expect {
   int64_t saturations = -1;
   bool compare = true;           // compare outputs when the job ends OK
   bool reads_kv = true;          // false: the job must not read KV data
+  bool unread = false;           // its descriptor read fails, so it has no sequence and no tag
 };
 
 struct Job {

@@ -183,6 +183,45 @@ TB_TEST(append_abort_after_reservation_dependent, 0x5EED0507, 8) {
   env.finish();
 }
 
+TB_TEST(seq_failed_high_sequences, 0x5EED0512, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  const uint8_t sequences[] = {37, 255};
+  for (uint8_t seq : sequences) {
+    env.work.sequence(seq, 40, 80);
+    const Descriptor desc = env.work.job(seq, 0, 41, 1, true);
+    fill_source(bench, desc, 0, 1, 0x7FC0);
+    bench.sw.submit(desc, expect_append_failed(kSourceInvalid));
+  }
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+
+  auto expect_flags = [&](uint32_t word1, uint32_t word7, const char *what) {
+    for (int i = 0; i < 8; i++) {
+      const uint32_t want = i == 1 ? word1 : i == 7 ? word7 : 0;
+      const uint32_t got = bench.read(static_cast<uint16_t>(reg::kSeqFailed + 4 * i));
+      TB_CHECK(got == want, "SEQ_FAILED%d reads 0x%08x %s, expected 0x%08x", i, got, what, want);
+    }
+  };
+  expect_flags(1u << 5, 1u << 31, "after sequences 37 and 255 failed");
+
+  bench.sw.seq_clear(255);
+  expect_flags(1u << 5, 0, "after SEQ_CLEAR of 255");
+  bench.sw.run(env.work.job(37, 0, 40, 1, false), expect_dependency());
+  bench.sw.wait_done(kJobTimeout);
+  bench.sw.seq_clear(37);
+  expect_flags(0, 0, "after SEQ_CLEAR of 37");
+
+  for (uint8_t seq : sequences) {
+    env.work.seq(seq).length = 40;
+    bench.sw.submit(env.work.job(seq, 0, 41, 1, true), expect_append_ok());
+  }
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+  env.finish();
+}
+
 TB_TEST(append_zero_first_token, 0x5EED0508, 8) {
   Env env(seed);
   Bench &bench = env.bench;

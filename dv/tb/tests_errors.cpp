@@ -363,6 +363,101 @@ TB_TEST(record_write_error, 0x5EED040A, 8) {
   env.finish();
 }
 
+namespace {
+
+// alone: each descriptor is announced after the previous one is fetched, so the broken
+// one has a burst of its own
+void desc_read_error_run(uint64_t seed, bool alone) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  env.work.sequence(1, 3000);
+  env.work.sequence(2, 60);
+  auto announce = [&] {
+    if (!alone) return;
+    bench.sw.doorbell();
+    bench.wait([&] { return bench.read(reg::kDescCons) == bench.sw.prod(); }, 20000, "the descriptor fetch");
+  };
+
+  // the broken slot holds a descriptor of sequence 1, behind a long job of that sequence
+  const uint16_t older = bench.sw.submit(env.work.job(1, 0, 3000, 1, false), expect_ok());
+  announce();
+  Expect unread = expect_status({kReadError}, false);
+  unread.unread = true;
+  const uint16_t index = bench.sw.submit(env.work.job(1, 0, 60, 1, false), unread);
+  const uint64_t slot = bench.sw.rings.desc_base + 64 * (index & ((1u << bench.sw.rings.desc_log2) - 1));
+  add_error(bench, slot, 64, false);
+  announce();
+  bench.sw.submit(env.work.job(2, 0, 60, 1, false), expect_ok());
+  bench.sw.doorbell();
+
+  bench.wait(
+      [&] {
+        const Job *job = bench.sb.find(index);
+        return job && job->done;
+      },
+      kJobTimeout, "the record of the unreadable descriptor");
+  const Job *first = bench.sb.find(older);
+  TB_CHECK(first && !first->done, "the record of the unreadable descriptor waited for sequence 1");
+  bench.sw.wait_done(kJobTimeout);
+
+  const uint64_t lowest = alone ? slot : std::max(bench.sw.rings.desc_base, slot & ~uint64_t{4095});
+  check_first_error(bench, kReadError, index, lowest, slot);
+  check_counter(bench, reg::kReadErrors, 1, "read errors");
+  check_counter(bench, reg::kJobsFailed, 1, "failed records");
+  check_counter(bench, reg::kJobsDone, 2, "OK records");
+
+  bench.axi.error_rules.clear();
+  clean_job(env, 3, 100);
+  env.finish();
+}
+
+}  // namespace
+
+TB_TEST(desc_read_error, 0x5EED040F, 8) { desc_read_error_run(seed, false); }
+
+TB_TEST(desc_read_error_alone, 0x5EED0411, 8) { desc_read_error_run(seed, true); }
+
+TB_TEST(error_log_first_and_clear, 0x5EED0410, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  env.work.sequence(1, 64);
+
+  Descriptor bad = env.work.job(1, 0, 64, 1, false);
+  bad.qtok = 0;
+  const uint16_t first = bench.sw.run(bad, expect_status({kDescInvalid}, false));
+  bench.sw.wait_done(kJobTimeout);
+  bad.len = 0;
+  bad.qtok = 1;
+  bench.sw.run(bad, expect_status({kDescInvalid}, false));
+  bench.sw.wait_done(kJobTimeout);
+
+  // a later failure of another kind leaves the log alone
+  const Descriptor write_fail = env.work.job(1, 0, 64, 1, false);
+  add_error(bench, write_fail.out_ptr, 64, true);
+  bench.sw.run(write_fail, expect_status({kWriteError}));
+  bench.sw.wait_done(kJobTimeout);
+  check_first_error(bench, kDescInvalid, first, 0, 0);
+
+  bench.write(reg::kErrClear, 0);
+  check_first_error(bench, 0, 0, 0, 0);
+  bench.sw.run(env.work.job(1, 0, 64, 1, false), expect_ok());
+  bench.sw.wait_done(kJobTimeout);
+  check_first_error(bench, 0, 0, 0, 0);
+
+  // the cleared log takes the next failure with its address
+  const Descriptor next = env.work.job(1, 0, 64, 1, false);
+  const uint64_t lse_line = next.out_ptr + kLseOffset;
+  add_error(bench, lse_line, 32, true, kRespDecerr);
+  const uint16_t logged = bench.sw.run(next, expect_status({kWriteError}));
+  bench.sw.wait_done(kJobTimeout);
+  check_first_error(bench, kWriteError, logged, lse_line, lse_line);
+  check_counter(bench, reg::kWriteErrors, 2, "write errors");
+  check_counter(bench, reg::kJobsFailed, 4, "failed records");
+  env.finish();
+}
+
 TB_TEST(abort_reads_in_flight, 0x5EED040B, 8) {
   Env env(seed);
   Bench &bench = env.bench;

@@ -322,6 +322,79 @@ TB_TEST(irq_driven_consumer, 0x5EED030A, 8) {
   env.finish();
 }
 
+TB_TEST(irq_enable_level, 0x5EED030C, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sw.irq_enable = 0;
+  env.start();
+  env.work.sequence(1, 32);
+
+  auto expect_irq = [&](bool high, uint32_t status, const char *what) {
+    bench.tick(4);
+    TB_CHECK(bench.irq() == high, "irq %s %s", high ? "low" : "high", what);
+    const uint32_t got = bench.read(reg::kIrqStatus);
+    TB_CHECK(got == status, "IRQ_STATUS 0x%x %s, expected 0x%x", got, what, status);
+  };
+
+  Descriptor bad = env.work.job(1, 0, 32, 1, false);
+  bad.qtok = 0;
+  bench.sw.run(bad, expect_status({kDescInvalid}, false));
+  bench.sw.wait_done(kJobTimeout);
+  const uint32_t both = reg::kIrqCompletion | reg::kIrqJobError;
+  expect_irq(false, both, "with every enable clear");
+
+  // enables gate a status that is already set
+  bench.write(reg::kIrqEnable, reg::kIrqJobError);
+  expect_irq(true, both, "after JOB_ERROR was enabled");
+  bench.write(reg::kIrqStatus, 0);
+  expect_irq(true, both, "after a write of 0 to IRQ_STATUS");
+  bench.write(reg::kIrqStatus, reg::kIrqRingError);
+  expect_irq(true, both, "after RING_ERROR, which is clear, was written");
+  bench.write(reg::kIrqStatus, reg::kIrqCompletion);
+  expect_irq(true, reg::kIrqJobError, "after COMPLETION alone was cleared");
+  bench.write(reg::kIrqEnable, reg::kIrqCompletion | reg::kIrqRingError);
+  expect_irq(false, reg::kIrqJobError, "with JOB_ERROR disabled");
+  bench.write(reg::kIrqEnable, reg::kIrqCompletion | reg::kIrqJobError | reg::kIrqRingError);
+  expect_irq(true, reg::kIrqJobError, "with JOB_ERROR enabled again");
+  bench.write(reg::kIrqStatus, reg::kIrqJobError);
+  expect_irq(false, 0, "after JOB_ERROR was cleared");
+
+  // an OK record sets COMPLETION only
+  bench.sw.run(env.work.job(1, 0, 32, 1, false), expect_ok());
+  bench.sw.wait_done(kJobTimeout);
+  expect_irq(true, reg::kIrqCompletion, "after an OK record");
+  bench.write(reg::kIrqStatus, 0x7);
+  expect_irq(false, 0, "after every bit was cleared");
+  env.finish();
+}
+
+TB_TEST(ring_reset_while_busy, 0x5EED030D, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  env.work.sequence(1, 3000);
+  bench.sw.run(env.work.job(1, 0, 3000, 1, false), expect_ok());
+  bench.wait([&] { return bench.read(reg::kDescCons) == 1 && (bench.read(reg::kStatus) & reg::kIdle) == 0; },
+             20000, "the job to be fetched");
+
+  // ENABLE clear but the block not idle
+  bench.sw.enable(false);
+  TB_CHECK((bench.read(reg::kStatus) & reg::kIdle) == 0, "STATUS.IDLE set with a 3000-token job running");
+  bench.write(reg::kCtrl, reg::kRingReset);
+  TB_CHECK(bench.read(reg::kDescProd) == 1, "DESC_PROD reads %u after RING_RESET while busy",
+           bench.read(reg::kDescProd));
+  TB_CHECK(bench.read(reg::kDescCons) == 1, "DESC_CONS reads %u after RING_RESET while busy",
+           bench.read(reg::kDescCons));
+
+  bench.sw.enable(true);
+  bench.sw.wait_done(kJobTimeout);
+  TB_CHECK(bench.read(reg::kCplProd) == 1, "CPL_PROD reads %u", bench.read(reg::kCplProd));
+  bench.sw.run(env.work.job(1, 0, 100, 1, false), expect_ok());
+  bench.sw.wait_done(kJobTimeout);
+  TB_CHECK(bench.read(reg::kCplProd) == 2, "CPL_PROD reads %u", bench.read(reg::kCplProd));
+  env.finish();
+}
+
 TB_TEST(counters_and_status, 0x5EED030B, 8) {
   Env env(seed);
   Bench &bench = env.bench;
