@@ -188,3 +188,8 @@ that it allows, as follows.
 
 The counters of jobs done, jobs failed, read errors, write errors and saturations
 must equal the totals of the records, and ``CPL_PROD`` the number of jobs.
+
+The first 12 lines of the list (seeds 1 to 6 on both builds) were run on the
+current design with three processes at a time, and all 12 passed in 16 minutes on
+the shared 8-core machine. A run took from 3 seconds to 13 minutes. The other 68
+lines were not run on this design.

@@ -70,6 +70,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 |---|---|---|---|
 | top-level tests, CI list | 84 of 84 pass | all | `make test` |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
+| soak, seeds 1 to 6 of `dv/tests/cases/soak.list` on both builds | 12 of 12 pass; the other 68 lines not run | all | `make soak` (its first 12 lines) |
 | formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots) | both proved by k-induction | proved | `make formal` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
@@ -165,6 +166,13 @@ passes, so the verdicts are those of a proof run after the test.
 
 ## Known issues
 
+- A read error on one descriptor fails its neighbours. When the beat of one
+  descriptor in a fetch burst of several returns SLVERR, every descriptor of that
+  burst ends with READ_ERROR and a record with tag 0, although their own beats
+  returned OKAY (`desc_read_error`, in `dv/tests/cases/known_issues.list`). The
+  specification gives READ_ERROR only to the descriptor whose read returned the
+  error. A descriptor fetched in a burst of its own is handled as specified
+  (`desc_read_error_alone`).
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens
   per cycle against 0.90 (0.758 with four query tokens). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
