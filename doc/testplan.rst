@@ -27,12 +27,14 @@ The target fails when the total line or branch coverage is below 90%, when a cov
 point of the table below is not hit, or when a test or testbench fails other than
 as a known issue.
 
-The figures below were measured by ``make coverage COV_PARALLEL=2 COV_JOBS=1
-COV_BUILD_JOBS=1``, which runs at most two processes at a time, on the design with
-the append path and the write tracker. Line points are Verilator's statement
-blocks, and branch points are the arms of every ``if`` and ``case``. The run passed,
-with all 34 cover points hit, in 25 minutes on the shared 8-core machine. It ran 71
-top-level tests on the ROWS=8 harness and 13 on the ROWS=32 harness, all passing.
+The figures below were measured by ``make coverage COV_PARALLEL=3 COV_JOBS=1
+COV_BUILD_JOBS=1``, which runs at most three processes at a time, on the design with
+the score and PV arrays built from row modules. Line points are Verilator's
+statement blocks, and branch points are the arms of every ``if`` and ``case``. The
+run passed, with all 34 cover points hit, in 19 minutes on the shared 8-core
+machine. It ran 78 top-level tests on the ROWS=8 harness and 13 on the ROWS=32
+harness. All passed except ``desc_read_error``, a known issue whose data is left
+out.
 
 .. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
    :header-rows: 1
@@ -47,8 +49,8 @@ top-level tests on the ROWS=8 harness and 13 on the ROWS=32 harness, all passing
      - 2 of 2 (100%)
      - 4 of 4 (100%)
    * - compute
-     - 214 of 214 (100%)
-     - 79 of 82 (96.3%)
+     - 227 of 227 (100%)
+     - 99 of 102 (97.1%)
    * - fetch
      - 89 of 90 (98.9%)
      - 198 of 198 (100%)
@@ -66,10 +68,10 @@ top-level tests on the ROWS=8 harness and 13 on the ROWS=32 harness, all passing
      - 166 of 166 (100%)
    * - wb
      - 474 of 474 (100%)
-     - 386 of 386 (100%)
+     - 382 of 382 (100%)
    * - total
-     - 1253 of 1256 (99.8%)
-     - 1444 of 1452 (99.4%)
+     - 1266 of 1269 (99.8%)
+     - 1460 of 1468 (99.5%)
 
 Cover points
 ------------

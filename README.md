@@ -86,7 +86,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
 | mutants, first draw (M01 to M30) | 26 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
 | mutants of the write tracker and append unit (M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
-| line and branch coverage of `rtl/` | lines 99.8% (1253 of 1256), branches 99.4% (1444 of 1452), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` | lines 99.8% (1266 of 1269), branches 99.5% (1460 of 1468), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
@@ -192,8 +192,8 @@ passes, so the verdicts are those of a proof run after the test.
   array, the PV array (its control fan-out to 4,096 lanes and the drain read mux),
   the fetch path, walker, front, scheduler and append unit therefore have no
   synthesis figures. No layout has been run.
-- `make coverage` is not part of `make ci`, because on its own it took 25 minutes
-  with at most two processes at a time on the shared 8-core machine.
+- `make coverage` is not part of `make ci`, because on its own it took 19 minutes
+  with at most three processes at a time on the shared 8-core machine.
 - Progress (an entry of the write tracker or a reorder slot is freed in bounded
   time) is not proved. The tracker and the reorder buffer are proved only for
   safety, at their shipped sizes.
