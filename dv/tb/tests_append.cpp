@@ -222,6 +222,35 @@ TB_TEST(seq_failed_high_sequences, 0x5EED0512, 8) {
   env.finish();
 }
 
+TB_TEST(counters_append, 0x5EED0513, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  env.work.sequence(1, 40, 80);
+  env.work.sequence(2, 100, 140);
+
+  // large source values in a page whose scale is already in the table saturate
+  const Descriptor loud = env.work.job(1, 0, 41, 1, true);
+  for (int d = 0; d < 10; d++) {
+    bench.poke16(loud.source_ptr + 2 * d, 0x4700);
+    bench.poke16(loud.source_ptr + 256 + 2 * d, 0xC700);
+  }
+  bench.sw.submit(loud, expect_append_ok());
+  bench.sw.submit(env.work.job(2, 0, 101, 1, true), expect_append_ok());
+  bench.sw.submit(env.work.job(2, 0, 102, 1, true), expect_append_ok());
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+
+  // appended positions come by bypass, so each job reads L - n tokens from memory
+  check_counter(bench, reg::kKvTokens, 40 + 100 + 101, "KV tokens");
+  uint32_t saturations = 0;
+  for (const auto &record : bench.sw.consumed) saturations += record.saturations;
+  TB_CHECK(saturations > 0, "no record reports a saturation");
+  check_counter(bench, reg::kSaturations, saturations, "saturations");
+  check_counter(bench, reg::kJobsDone, 3, "OK records");
+  env.finish();
+}
+
 TB_TEST(append_zero_first_token, 0x5EED0508, 8) {
   Env env(seed);
   Bench &bench = env.bench;
