@@ -34,7 +34,7 @@ statement blocks, and branch points are the arms of every ``if`` and ``case``. T
 run passed, with all 34 cover points hit, in 19 minutes on the shared 8-core
 machine. It ran 78 top-level tests on the ROWS=8 harness and 13 on the ROWS=32
 harness. All passed except ``desc_read_error``, a known issue whose data is left
-out.
+out. ``counters_append`` was added to the list after this run.
 
 .. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
    :header-rows: 1

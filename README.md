@@ -68,7 +68,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 84 of 84 pass | all | `make test` |
+| top-level tests, CI list | 93 of 94 pass; `desc_read_error` fails as a known issue | all | `make tb-test` |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
 | soak, seeds 1 to 6 of `dv/tests/cases/soak.list` on both builds | 12 of 12 pass; the other 68 lines not run | all | `make soak` (its first 12 lines) |
 | formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots) | both proved by k-induction | proved | `make formal` |
