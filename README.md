@@ -70,7 +70,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 |---|---|---|---|
 | top-level tests, CI list | 93 of 94 pass; `desc_read_error` fails as a known issue | all | `make tb-test` |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
-| soak, seeds 1 to 6 of `dv/tests/cases/soak.list` on both builds | 12 of 12 pass; the other 68 lines not run | all | `make soak` (its first 12 lines) |
+| soak, 47 of the 80 lines of `dv/tests/cases/soak.list` | 46 of 47 pass; seed 16 on the ROWS=32 build fails | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots) | both proved by k-induction | proved | `make formal` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
@@ -173,6 +173,14 @@ passes, so the verdicts are those of a proof run after the test.
   specification gives READ_ERROR only to the descriptor whose read returned the
   error. A descriptor fetched in a burst of its own is handled as specified
   (`desc_read_error_alone`).
+- `soak_random` seed 16 fails on the ROWS=32 build (`make soak`, not in CI). With a
+  descriptor ring of 4 entries, the block had written 3 completion records after
+  355,000 cycles, with 10 jobs running and 6 queued. In the next 20,000 cycles it
+  read no KV data, only about 6,100 beats of scratch partials, in 17-beat bursts
+  0x8800 bytes apart. The test stops when the descriptor ring stays full for
+  200,000 cycles. A rerun with a limit of 3,000,000 cycles was stopped after 16
+  minutes without a result, so whether this is a hang or a combine so slow that it
+  holds every other job has not been decided. Seed 16 passes on the ROWS=8 build.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens
   per cycle against 0.90 (0.758 with four query tokens). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
