@@ -23,6 +23,8 @@ module bza_pv_lanes
     output acc_t       [     LANES-1:0]         read_acc
 );
 
+  // Keep the group a module of its own in Verilator, so the model holds the lane code
+  // once instead of once for every group of the 32-row array.
   /*verilator no_inline_module*/
 
   // own copy of the row's prob beat
