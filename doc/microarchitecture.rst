@@ -83,6 +83,60 @@ before it is dispatched) are linked in the same way, so their records also wait 
 the older records of their sequence. A descriptor whose read returned an error has
 no sequence and waits for no other record.
 
+Timing
+~~~~~~
+
+``make synth-front`` synthesizes the register file and job queue (``bza_front``)
+alone with the stock OpenROAD flow for ASAP7 and times the netlist before placement
+at the slow corner, with a 3.0 ns clock and input and output delays of 0.6 ns. No
+path has negative slack. The scheduler's figures are in :doc:`scheduler`.
+
+.. list-table:: Cells and area of ``make synth-front``
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+   * - ``u_job_table``
+     - 81,284
+     - 9,980.3
+     - 0
+   * - ``u_desc_fetch``
+     - 7,171
+     - 1,053.1
+     - 0
+   * - ``u_regs``
+     - 4,545
+     - 592.4
+     - 0
+   * - ``u_cpl_writer``
+     - 2,846
+     - 359.5
+     - 0
+   * - ``u_stats``
+     - 2,478
+     - 328.4
+     - 0
+   * - ``u_irq``
+     - 789
+     - 90.2
+     - 0
+   * - ``bza_front`` itself
+     - 21
+     - 1.9
+     - 0
+   * - total
+     - 99,134
+     - 12,405.7
+     - 0
+
+The worst slack is +0.92 ns, on a path of 2.05 ns that runs from the write index
+of the completion writer through the ring room test and ``record_take`` to the
+status register of a job table entry. A record taken in a cycle closes its entry in
+that cycle, so the take decides whether a status report arriving then still reaches
+the entry. The ten worst paths of the report all end in job status registers.
+
 Errors and abort
 ----------------
 
@@ -199,6 +253,96 @@ in the cycle of the grant, and ``awready`` is the grant itself, so a writer may
 withdraw an address that has not been granted. The append path does so for a job
 that a failed append has marked, because such a job sends no further write. Once an
 address is granted, its W beats must follow.
+
+Block-table walker
+------------------
+
+The walker (``bza_walker``, ``rtl/walk/``) takes each partition into one of four
+fetch slots in partition order and turns it into block records. The table window
+of a slot is computed in the three cycles after intake. For a job with ``append``
+set, the positions from L - n on are left out of the window and become bypass
+records. A slot retires, in partition order, once its last record has been taken
+and every table line and scale pair that it read has been answered.
+
+The translation cache (``bza_walk_prefetch``) holds ``TC_LINES`` block-table lines
+of 16 entries in a ``bza_ram_1r1w``. Each fetch slot owns eight of them as a ring.
+A line's tag holds the job and the line address, so a line serves only the job that
+filled it. A slot reads its first lines as soon as its window is set, and while it
+is translated it reads up to ``PREFETCH_AHEAD`` lines past the line in use. The
+slot being translated is served first, then the slots behind it in issue order.
+Table reads go through requester 1 and are answered in order.
+
+Translation (``bza_walk_xlate``) serves one slot at a time in slot order and issues
+one page segment per cycle while its line is in the cache and the pending buffer
+has room. Three stages follow the issue:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - select
+     - status of the segment (block, kill or table read error) and its entry
+       index
+   * - check
+     - entry read from the line RAM and checked (bit 31 clear, even,
+       e + 2H - 1 below ``POOL_PAGES``)
+   * - address
+     - K page e + 2h, the K page address and the scale-pair address
+
+The output stage (``bza_walk_out``) keeps up to ``PEND_DEPTH`` translated blocks
+in flops. It reads the scale pair of every memory block through requester 2 in
+block order, sends the block record before the pair returns, and sends the pair
+on the scale channel when the block retires (see Performance).
+
+Walker timing
+~~~~~~~~~~~~~
+
+``make synth-walk`` synthesizes the walker alone with the stock OpenROAD flow for
+ASAP7 and times it before placement at the slow corner, with the 3.0 ns clock and
+external delays of 20% of the period on inputs and outputs. No path has negative
+slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 10 40
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Macros
+     - Contents
+   * - ``u_prefetch``
+     - 14,221
+     - 4,327.2
+     - 8
+     - translation cache (32 x 512 bits as 128 x 64 fakeregfile tiles), tags,
+       table requests
+   * - ``u_xlate``
+     - 6,279
+     - 737.9
+     - 0
+     - translation pipeline
+   * - ``u_out``
+     - 26,765
+     - 3,468.6
+     - 0
+     - pending buffer, scale-pair requests, records
+   * - top
+     - 7,494
+     - 1,152.5
+     - 0
+     - fetch slots, table window
+   * - total
+     - 54,759
+     - 9,686.3
+     - 8
+     -
+
+The worst path has +1.33 ns of slack. It starts at the ``job_kill`` input, selects
+the bit of the translated slot's job, passes the issue decision of the translation
+stage and ends at the slot's pending count (``slot_pending``).
 
 Append path and write tracker
 -----------------------------
@@ -533,3 +677,54 @@ waits behind the KV reads of its port. Issuing the source read at the take inste
 of after the reservation was tried and measured 0.602, because the source data
 already arrives before the scale pair. With n = 4, 45% of the idle cycles of the
 128-token jobs wait for query and drain credits and 39% for reorder slots.
+
+Timing
+~~~~~~
+
+The fetch unit (``bza_fetch``, which has no row parameter) is synthesized and timed
+on its own by ``make synth-fetch``, at the slow corner before placement with a
+3.0 ns clock and IO delays of 20% of the period. The reorder banks and the hub's
+response buffers are 128 x 512 arrays, each built from eight fakeregfile tiles.
+Every other register of the unit is a flop.
+
+.. list-table:: ``make synth-fetch``
+   :header-rows: 1
+   :widths: 40 15 20 10
+
+   * - Instance
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+   * - read ports and top-level logic
+     - 8,043
+     - 1,385.5
+     - 0
+   * - reorder buffer (``u_reorder``), each of four
+     - 600
+     - 4,572.8
+     - 16
+   * - metadata hub (``u_hub``)
+     - 77,977
+     - 18,870.9
+     - 32
+   * - KV burst issue (``u_issue``)
+     - 26,144
+     - 3,377.1
+     - 0
+   * - token merge (``u_merge``)
+     - 30,255
+     - 4,405.9
+     - 0
+   * - total
+     - 144,820
+     - 46,330.5
+     - 96
+
+The worst slack is +1.24 ns. The path starts at ``meta[0].rsp_ready`` and runs
+through the hub's response-space test, the read grant of a response buffer and the
+release of its region to ``slot_busy_q``, 1.13 ns of logic after the input delay.
+No endpoint has negative slack.
+
+The tracker check ports, the bypass lookup and ``blocks.ready`` are combinational
+paths that leave the unit and return through the tracker, the append path or the
+walker. This target times only the fetch side of each, against the IO delays.

@@ -1,10 +1,12 @@
 #include <fcntl.h>
 #include <signal.h>
 #include <spawn.h>
+#include <sys/resource.h>
 #include <sys/stat.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <cerrno>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -139,6 +141,7 @@ int run_one(const Args &args, int argc, char **argv) {
 struct Entry {
   std::string name;
   bool rows8 = false;
+  std::string seed;
   std::string known;
 };
 
@@ -156,8 +159,13 @@ std::vector<Entry> read_list(const std::string &path) {
     std::istringstream words(line);
     Entry entry;
     if (!(words >> entry.name)) continue;
-    std::string build;
-    if (words >> build) entry.rows8 = build == "rows8";
+    std::string word;
+    while (words >> word) {
+      if (word == "rows8")
+        entry.rows8 = true;
+      else if (word.rfind("seed=", 0) == 0)
+        entry.seed = word.substr(5);
+    }
     entries.push_back(entry);
   }
   return entries;
@@ -190,6 +198,72 @@ std::string last_result(const std::string &log) {
   return result;
 }
 
+// GNU make job server client. The harness holds one slot of its own, so the first test needs
+// no token and every further test takes one byte from the server until it ends. A pipe
+// server is opened again through /proc so that the non-blocking reads change only this
+// process's file description, not the one make shares with its other jobs.
+class JobServer {
+ public:
+  JobServer() {
+    const char *flags = std::getenv("MAKEFLAGS");
+    if (!flags) return;
+    const std::string text = flags;
+    const std::string option = "--jobserver-auth=";
+    const auto at = text.rfind(option);
+    if (at == std::string::npos) return;
+    std::string auth = text.substr(at + option.size());
+    auth.resize(std::min(auth.size(), auth.find(' ')));
+    if (auth.rfind("fifo:", 0) == 0) {
+      fd_ = open(auth.substr(5).c_str(), O_RDWR | O_NONBLOCK | O_CLOEXEC);
+      write_fd_ = fd_;
+      return;
+    }
+    int read_end = -1;
+    int write_end = -1;
+    if (std::sscanf(auth.c_str(), "%d,%d", &read_end, &write_end) != 2) return;
+    if (fcntl(read_end, F_GETFD) < 0 || fcntl(write_end, F_GETFD) < 0) return;
+    fd_ = open(("/proc/self/fd/" + std::to_string(read_end)).c_str(), O_RDONLY | O_NONBLOCK | O_CLOEXEC);
+    write_fd_ = write_end;
+  }
+
+  ~JobServer() {
+    while (!tokens_.empty()) release();
+  }
+
+  bool active() const { return fd_ >= 0; }
+
+  // own slot first, then a free token
+  bool acquire() {
+    if (!own_taken_) {
+      own_taken_ = true;
+      return true;
+    }
+    if (!active()) return true;
+    char token = 0;
+    if (read(fd_, &token, 1) != 1) return false;
+    tokens_.push_back(token);
+    return true;
+  }
+
+  void release() {
+    if (!active()) return;
+    if (!tokens_.empty()) {
+      const char token = tokens_.back();
+      tokens_.pop_back();
+      while (write(write_fd_, &token, 1) < 0 && errno == EINTR) {
+      }
+      return;
+    }
+    own_taken_ = false;
+  }
+
+ private:
+  int fd_ = -1;
+  int write_fd_ = -1;
+  bool own_taken_ = false;
+  std::vector<char> tokens_;
+};
+
 struct Child {
   pid_t pid;
   size_t entry;
@@ -213,6 +287,7 @@ int run_list(const Args &args) {
   self.resize(length > 0 ? length : 0);
 
   const int jobs = args.jobs > 0 ? args.jobs : static_cast<int>(std::thread::hardware_concurrency());
+  JobServer slots;
   std::vector<Child> running;
   std::vector<std::string> lines(entries.size());
   size_t next = 0;
@@ -221,13 +296,16 @@ int run_list(const Args &args) {
   int known_failed = 0;
 
   while (next < entries.size() || !running.empty()) {
-    while (next < entries.size() && static_cast<int>(running.size()) < std::max(jobs, 1)) {
+    while (next < entries.size() && static_cast<int>(running.size()) < std::max(jobs, 1) &&
+           slots.acquire()) {
       const Entry &entry = entries[next];
       const std::string binary = entry.rows8 ? args.rows8_binary : self;
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
-      const std::string log = args.log_dir + "/" + entry.name + "." + build + ".log";
+      const std::string run = entry.seed.empty() ? entry.name : entry.name + "." + entry.seed;
+      const std::string log = args.log_dir + "/" + run + "." + build + ".log";
       std::vector<std::string> child_args = {binary, "+test=" + entry.name, "+verilator+rand+reset+2",
                                              "+numerics=" + args.numerics_dir};
+      if (!entry.seed.empty()) child_args.push_back("+seed=" + entry.seed);
       for (const auto &option : args.forward) child_args.push_back(option);
       std::vector<char *> argv;
       for (auto &arg : child_args) argv.push_back(arg.data());
@@ -239,6 +317,7 @@ int run_list(const Args &args) {
       pid_t pid = 0;
       if (binary.empty() || posix_spawn(&pid, binary.c_str(), &actions, nullptr, argv.data(), environ) != 0) {
         lines[next] = "FAIL  " + entry.name + " [" + build + "]: cannot start " + binary;
+        slots.release();
       } else {
         running.push_back(Child{pid, next, std::chrono::steady_clock::now(), log});
       }
@@ -258,6 +337,7 @@ int run_list(const Args &args) {
       }
       const Entry &entry = entries[child.entry];
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
+      const std::string shown = entry.seed.empty() ? entry.name : entry.name + " seed " + entry.seed;
       std::string result;
       bool pass = false;
       if (done == 0) {
@@ -276,13 +356,13 @@ int run_list(const Args &args) {
       snprintf(timing, sizeof timing, "%.1f s", seconds);
       std::string line;
       if (pass) {
-        line = "PASS  " + entry.name + " [" + build + "] " + timing;
+        line = "PASS  " + shown + " [" + build + "] " + timing;
         if (!entry.known.empty()) line += " (listed as a known issue, now passes)";
       } else if (!entry.known.empty()) {
-        line = "KNOWN " + entry.name + " [" + build + "] " + timing + ": " + result + " (known issue: " +
+        line = "KNOWN " + shown + " [" + build + "] " + timing + ": " + result + " (known issue: " +
                entry.known + ")";
       } else {
-        line = "FAIL  " + entry.name + " [" + build + "] " + timing + ": " + result + " (log " + child.log + ")";
+        line = "FAIL  " + shown + " [" + build + "] " + timing + ": " + result + " (log " + child.log + ")";
       }
       printf("%s\n", line.c_str());
       fflush(stdout);
@@ -293,6 +373,7 @@ int run_list(const Args &args) {
       else
         failed++;
       running.erase(running.begin() + i);
+      slots.release();
     }
     if (!running.empty()) std::this_thread::sleep_for(std::chrono::milliseconds(20));
   }
@@ -303,6 +384,10 @@ int run_list(const Args &args) {
     }
 
   printf("%d passed, %d failed\n", passed, failed);
+  rusage usage{};
+  getrusage(RUSAGE_CHILDREN, &usage);
+  printf("test processes used %.0f s of CPU\n", static_cast<double>(usage.ru_utime.tv_sec + usage.ru_stime.tv_sec) +
+                                                      1e-6 * static_cast<double>(usage.ru_utime.tv_usec + usage.ru_stime.tv_usec));
   if (known_failed > 0) printf("%d known issues failed as listed\n", known_failed);
   return failed == 0 ? 0 : 1;
 }
@@ -313,7 +398,7 @@ int main(int argc, char **argv) {
   setvbuf(stdout, nullptr, _IOLBF, 0);
   const Args args = parse(argc, argv);
   if (args.list_tests) {
-    for (const auto &test : tb::registry()) printf("%s\n", test.name.c_str());
+    for (const auto &test : tb::registry()) printf("%s %d\n", test.name.c_str(), test.min_rows);
     return 0;
   }
   if (!args.test.empty()) return run_one(args, argc, argv);
