@@ -93,13 +93,15 @@ module bza_pv
     end
   end
 
+  // Free wins over the load, because drain.valid is already set in the load cycle and a
+  // reader may free the set in that cycle. A load never meets the free of an older set.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_valid_q <= 1'b0;
-    end else if (end_q[PV_DRAIN_STAGES]) begin
-      drain_valid_q <= 1'b1;
     end else if (drain.free) begin
       drain_valid_q <= 1'b0;
+    end else if (end_q[PV_DRAIN_STAGES]) begin
+      drain_valid_q <= 1'b1;
     end
   end
 
