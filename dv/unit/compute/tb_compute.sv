@@ -763,6 +763,12 @@ module tb_compute;
   int          read_select;
   int          read_data;
   bit          drain_good;
+  bit          free_q;
+  bit          free_early;
+  bit          early_armed;
+  bit          early_armed_q;
+  bit          idle_q;
+  bit          early_next;
 
   function automatic void check_beat(input int index);
     test_part part;
@@ -807,10 +813,22 @@ module tb_compute;
     end
   endfunction
 
+  // Every other kill set is freed in its load cycle, the first cycle of drain.valid, so
+  // free is combinational there. It is formed from registered copies of the reader state
+  // to avoid a race with the blocking updates of the reader.
+  assign free_early = early_armed_q && idle_q && drain.valid;
+  assign drain.free = free_q || free_early;
+
+  function automatic bit arm_early();
+    if (drain_part >= parts.size() || !parts[drain_part].killed) return 1'b0;
+    early_next = !early_next;
+    return !early_next;
+  endfunction
+
   // The drain read moves in cycles with rd_enable set, and the data of an address is on
   // rd_acc after its second move. The model follows the drives one cycle late.
   always @(posedge clk) begin
-    drain.free       <= 1'b0;
+    free_q           <= 1'b0;
     drain.rd_row     <= INDEX_W'(builder.random64());
     drain.rd_quarter <= QUARTER_W'(builder.random64());
     read_enable = builder.pick(100) >= 15;
@@ -822,6 +840,8 @@ module tb_compute;
       read_moved.delete();
       read_select = -1;
       read_data = -1;
+      early_next = 1'b0;
+      early_armed = arm_early();
     end else begin
       if (read_issued.size() == 2) begin
         int index;
@@ -854,6 +874,15 @@ module tb_compute;
             read_checked = 0;
             read_delay   = builder.pick(8);
             read_state   = part.killed ? READ_FREE : READ_BUSY;
+            if (early_armed) begin
+              if (drain_good) drain_passed++;
+              else begin
+                drain_failed++;
+                report($sformatf("drain of %s, freed in its load cycle", part.name));
+              end
+              drain_part++;
+              read_state = READ_HOLD;
+            end
           end
         end
         READ_BUSY: begin
@@ -876,7 +905,7 @@ module tb_compute;
               drain_failed++;
               report($sformatf("drain of %s", parts[drain_part].name));
             end
-            drain.free <= 1'b1;
+            free_q <= 1'b1;
             drain_part++;
             read_state = READ_HOLD;
           end else begin
@@ -885,10 +914,13 @@ module tb_compute;
         end
         default: begin
           read_issued.push_back(-1);
-          read_state = READ_IDLE;
+          read_state  = READ_IDLE;
+          early_armed = arm_early();
         end
       endcase
     end
+    idle_q        <= read_state == READ_IDLE;
+    early_armed_q <= early_armed;
   end
 
   // verilator lint_on MULTIDRIVENPROC
