@@ -200,9 +200,8 @@ SYNTH_score_rows16_TOP := bza_score
 SYNTH_score_rows16_PARAMS := ROWS 16
 SYNTH_pv_TOP := bza_pv
 SYNTH_pv_LOOP := *u_lanes/u_lanes/*_q*
-# the PV array at 32 rows takes hours, because the front end makes one module per
-# instance and ABC maps each lane group on its own, so one row and a two-row array
-# are built too
+# ABC maps every lane group of the PV array on its own, so its run time grows with the
+# rows. One row and an array of SYNTH_PV_ROWS rows are built as well.
 SYNTH_pv-row_TOP := bza_pv_row
 SYNTH_pv-row_LOOP := $(SYNTH_pv_LOOP)
 SYNTH_PV_ROWS ?= 2

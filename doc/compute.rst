@@ -218,8 +218,11 @@ The whole softmax was synthesized at 32 rows by ``make synth`` (``synth-softmax`
 and timed before placement at the slow corner with a 3.0 ns clock. Its worst path
 runs from the V-scale partial products to ``term_exp`` and lies outside the loops,
 so the reference-maximum loop and the 32 running-sum lanes have at least that
-slack. The PV accumulators use the same lane, which was timed alone with
-``make timing-lane`` (see Timing). The PV array has not been synthesized at 32 rows.
+slack. The PV accumulators use the same lane. The PV array was synthesized at two
+rows by ``make synth-pv-rows`` and timed the same way. Its worst path is the
+accumulator loop, from an accumulator bit through the shift controls and the 56-bit
+add back to the accumulator, which arrives at 1.18 ns, a slack of +1.81 ns (see
+Timing).
 
 .. list-table::
    :header-rows: 1
@@ -357,7 +360,8 @@ At a token with ``last`` set, the end states and the token's sideband are loaded
 the cycle of the prob beat and the accumulators three cycles later, when the last
 add is complete. ``drain.valid`` rises in the cycle of that load, because a read
 reaches the drain copy two cycles after its address at the earliest, and falls in the
-cycle after ``free``. For a kill token the accumulators are not copied and ``drain.kill`` is set.
+cycle after ``free``. A ``free`` in the load cycle itself is allowed and clears the
+set. For a kill token the accumulators are not copied and ``drain.kill`` is set.
 Every lane group keeps the drain copy of its own 32 accumulators and every row its
 own end state, each loaded by its own copy of the end mark.
 
@@ -425,7 +429,7 @@ through the shift controls to A.
      - +1.39 ns
 
 The whole softmax at 32 rows is timed by ``make synth`` (see Pipelining the
-recurrence). The PV array has not been synthesized at 32 rows.
+recurrence).
 
 Score array
 ~~~~~~~~~~~
@@ -465,6 +469,46 @@ CPU time per row at one and at four rows, with a peak of 1.6 GB at four rows, so
 array at 32 rows (about 5.7 million cells) has not been run through ``make
 synth-score``.
 
+PV array
+~~~~~~~~
+
+The PV array was synthesized at ``SYNTH_PV_ROWS`` rows (default 2) by ``make
+synth-pv-rows`` with the same flow and corner as the score array. The build contains
+the V register and decode, the drain valid logic and the row select of the drain
+read besides the rows. The worst path of the build lies in the accumulator loop of a
+lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Instance
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack
+   * - ``bza_pv`` outside the rows
+     - 13,144
+     - 2,486
+     -
+   * - row 0
+     - 693,032
+     - 75,755
+     -
+   * - row 1
+     - 691,742
+     - 75,655
+     -
+   * - total
+     - 1,397,918
+     - 153,895
+     - +1.81 ns
+
+The accumulator loop arrives at 1.18 ns. No endpoint has negative slack. The
+synthesis step took 1,833 s of CPU time with a peak of 3.5 GB. ABC maps every lane
+group, its accumulator lanes and its adder as modules of their own, so this work
+grows with the row count, and the array has not been synthesized at 32 rows. ``make
+synth-pv-row`` builds one ``bza_pv_row`` alone. It was not run for these figures.
+
 Assertions
 ----------
 
@@ -482,8 +526,9 @@ Assertions
        ``V_PULL_LATENCY`` cycles before its prob beat; a masked row carries no term;
        at most one partition end in the pipeline
    * - ``bza_pv_chk``
-     - the drain set is not loaded while valid; ``free`` only while valid; the drain
-       set held valid from the fourth cycle after the last prob beat
+     - the drain set is not loaded while valid; ``free`` only while ``drain.valid``
+       is set; ``drain.valid`` set from the third cycle after the last prob beat
+       until ``free``
 
 The checkers are listed in ``rtl/compute/compute_chk.f`` and bound with ``bind``.
 
@@ -518,8 +563,8 @@ by name (``+seed_name=``, default ``compute-unit-first``).
    * - moving maximum
      - 32 tokens whose score rises token by token
    * - kill
-     - a kill token after six tokens, a partition of one kill token, then a clean
-       partition
+     - a kill token after six tokens, a partition of one kill token whose drain set
+       is freed in its load cycle, then a clean partition
    * - back to back
      - a 40-token partition followed at once by short partitions that reuse its Q set
    * - subnormal and NaN
@@ -547,7 +592,7 @@ by name (``+seed_name=``, default ``compute-unit-first``).
      - 1,043
      - pass
    * - 8 rows (``-GROWS=8``)
-     - 1,038
+     - 1,043
      - pass
 
 The seed names ``compute-unit-second`` and ``compute-unit-third`` also pass at both
