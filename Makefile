@@ -25,7 +25,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf soak synth formal clean \
+.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf soak synth formal formal-pdr clean \
   $(addprefix lint-rows,$(SHIPPED_ROWS)) $(addprefix unit-,$(UNITS)) $(addprefix mutant-,$(MUTANT_IDS))
 
 all: ci
@@ -136,22 +136,31 @@ model:
 	  $(BUILD)/model/$$name; \
 	done
 
-# formal: SymbiYosys proofs at small sizes, each passed only on a full proof
-FORMAL_PROOFS := tracker reorder
+# formal: SymbiYosys proofs at the shipped sizes, each passed only on a full proof
+# Every proof file has a k-induction task (kind) and an abc pdr task. The progress proofs
+# also have a cover task, which fails unless the bounded run is reachable. CI runs kind and
+# cover, and formal-pdr repeats every proof with pdr, which takes far longer.
+FORMAL_PROOFS := tracker reorder tracker_progress reorder_progress
+FORMAL_COVERS := tracker_progress reorder_progress
 
-.PHONY: formal
+.PHONY: formal formal-pdr
 
-formal:
-	@command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
+formal: FORMAL_RUNS = $(addsuffix :kind,$(FORMAL_PROOFS)) $(addsuffix :cover,$(FORMAL_COVERS))
+formal-pdr: FORMAL_RUNS = $(addsuffix :pdr,$(FORMAL_PROOFS))
+
+formal formal-pdr:
+	@command -v sby >/dev/null || { echo "$@: sby is not installed"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@set -e; for proof in $(FORMAL_PROOFS); do \
-	  echo "formal: $$proof"; \
-	  log=$(abspath $(BUILD))/formal/$$proof.log; \
-	  if ! (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$proof $$proof.sby) > $$log 2>&1 \
-	    || ! grep -q "DONE (PASS" $$log; then \
-	    tail -20 $$log; echo "formal: $$proof not proved"; exit 1; \
+	@set -e; for pair in $(FORMAL_RUNS); do \
+	  proof=$${pair%:*}; task=$${pair#*:}; \
+	  echo "$@: $$proof $$task"; \
+	  run=$(abspath $(BUILD))/formal/$${proof}_$$task; \
+	  if ! (cd formal && sby -f -d $$run $$proof.sby $$task) > $$run.log 2>&1 \
+	    || ! grep -q "DONE (PASS" $$run.log; then \
+	    tail -20 $$run.log; echo "$@: $$proof $$task failed"; exit 1; \
 	  fi; \
-	  grep -E "successful proof|Elapsed clock" $$log | sed 's/^.*summary: /  /'; \
+	  grep -E "successful proof|returned PASS|reached cover|Elapsed clock" $$run.log \
+	    | sed 's/^.*summary: */  /'; \
 	done
 
 clean:

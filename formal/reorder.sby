@@ -1,10 +1,16 @@
+[tasks]
+kind
+pdr
+
 [options]
 mode prove
-timeout 300
-depth 12
+kind: depth 12
+kind: timeout 300
+pdr: timeout 1800
 
 [engines]
-smtbmc yices
+kind: smtbmc yices
+pdr: abc pdr
 
 [script]
 read_slang -D FORMAL --blackboxed-module bza_ram_1r1w bza_pkg.sv bza_fetch_pkg.sv bza_ram_1r1w.sv bza_reorder.sv bza_reorder_fv.sv --top bza_reorder

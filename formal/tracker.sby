@@ -1,10 +1,16 @@
+[tasks]
+kind
+pdr
+
 [options]
 mode prove
-timeout 300
-depth 2
+kind: depth 2
+kind: timeout 300
+pdr: timeout 1800
 
 [engines]
-smtbmc yices
+kind: smtbmc yices
+pdr: abc pdr
 
 [script]
 read_slang -D FORMAL bza_pkg.sv bza_rsv_if.sv bza_track_if.sv bza_tracker.sv bza_tracker_chk.sv bza_tracker_proof.sv --top bza_tracker_proof

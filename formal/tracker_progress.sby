@@ -1,0 +1,31 @@
+[tasks]
+kind
+pdr
+cover
+
+[options]
+kind: mode prove
+pdr: mode prove
+cover: mode cover
+cover: depth 24
+kind: depth 2
+kind: timeout 300
+pdr: timeout 1800
+
+[engines]
+kind: smtbmc yices
+cover: smtbmc yices
+pdr: abc pdr
+
+[script]
+~pdr: read_slang -D FORMAL bza_pkg.sv bza_rsv_if.sv bza_track_if.sv bza_tracker.sv bza_tracker_progress.sv bza_tracker_proof.sv --top bza_tracker_proof
+pdr: read_slang -D FORMAL -D PROGRESS_LIMIT_W=6 bza_pkg.sv bza_rsv_if.sv bza_track_if.sv bza_tracker.sv bza_tracker_progress.sv bza_tracker_proof.sv --top bza_tracker_proof
+prep -top bza_tracker_proof
+
+[files]
+../rtl/bza_pkg.sv
+../rtl/if/bza_rsv_if.sv
+../rtl/if/bza_track_if.sv
+../rtl/append/bza_tracker.sv
+bza_tracker_progress.sv
+bza_tracker_proof.sv
