@@ -2,17 +2,25 @@ Formal proofs
 =============
 
 The pending-write tracker and the KV reorder buffer are proved with SymbiYosys at
-their shipped sizes. ``make formal`` runs both proofs and fails unless each ends in
-a full proof. A counterexample, an induction step that does not close, a run past
-its 300-second time-out or a missing ``sby`` fails the target.
+their shipped sizes, for safety and for progress under a bound on their
+environment. Every proof file has a ``kind`` task, which runs the ``smtbmc`` engine
+with Yices in prove mode, so each result is a k-induction proof, not a bounded one.
+``make formal`` runs the ``kind`` task of the four proofs and the ``cover`` task of
+the two progress proofs, and fails unless each ends in a full proof or reaches its
+cover. A counterexample, an induction step that does not close, an unreached cover,
+a run past its 300-second time-out or a missing ``sby`` fails the target. Every
+proof file also has a ``pdr`` task, which proves the same properties with the
+``abc pdr`` engine. ``make formal-pdr`` runs these tasks outside CI, each with a
+time-out of 1,800 seconds.
 
 Every property is a clocked ``assert property`` of one expression, because the
-Yosys front end (``read_slang``) does not take implications or sequences. The same
-assertions run in simulation. The tracker's properties are in its bound checker
+Yosys front end (``read_slang``) does not take implications or sequences. The
+safety assertions also run in simulation. The tracker's are in its bound checker
 (``bza_tracker_chk``), which the tracker unit testbench compiles. The reorder
-buffer's properties are in ``formal/bza_reorder_fv.sv`` for the proof and in
-``bza_reorder_chk`` for simulation. Both proofs use the ``smtbmc`` engine with
-Yices in prove mode, so each result is a k-induction proof, not a bounded one.
+buffer's are in ``formal/bza_reorder_fv.sv`` for the proof and in
+``bza_reorder_chk`` for simulation. The progress properties exist only in the
+proofs (``formal/bza_tracker_progress.sv`` and ``formal/bza_reorder_progress.sv``),
+because they depend on a bound that the solver picks.
 
 Reset is asserted in the first cycle of every trace and is free afterwards, so
 resets in mid-operation are covered. Rules that the environment must keep are
@@ -124,33 +132,107 @@ proved for any order of these inputs.
    * - ``a_alloc_vacant``
      - While ``can_alloc`` is high, the slot at the head is not allocated.
 
+Progress
+--------
+
+The tracker frees an entry only when the append path frees it after its write
+response or releases its job. The reorder buffer frees a slot only when the slot's
+burst has ended and its block has released it. Neither can bound these times on
+its own, so progress is proved under the assumption that the environment keeps
+such a bound. The bound (``limit``) is a register with no reset that keeps its
+value, and the solver picks it with the initial state. The bound has 10 bits
+(``PROGRESS_LIMIT_W``), so the ``kind`` proofs hold for every bound from 0 to 1,023
+cycles. The ``pdr`` tasks narrow it to 6 bits (0 to 63 cycles), because with 10 bits
+``abc pdr`` had not finished either proof after 30 minutes.
+
+For the tracker, the checker keeps the entries as the append path sees them. An
+entry is held from the reservation handshake that returned it until a free of that
+entry or a release of its job, and its age counts the cycles since the
+reservation. The only assumption is that no entry is held for more than ``limit``
+cycles. No rule on frees is assumed, so a free of a vacant entry is allowed.
+
+For the reorder buffer, a slot is owed from its allocation until both its end (a
+last beat or a dropped burst) and its release have been seen. The proof also reads
+``formal/bza_reorder_fv.sv``, so the safety properties and their two assumptions
+hold in it. The added assumption is that no slot is owed for more than ``limit``
+cycles.
+
+Each bound counts the cycles in a row, out of reset, in which no entry or slot can
+be taken (``full_run``, not counting the current cycle). The buffer needs one cycle
+more than the tracker, because it frees the tail slot in the cycle after its done
+and release bits are set. The bounds are not tight. Entries and slots are taken at
+most one per cycle, so in a full table the oldest has been held for at least 15
+cycles (7 for the reorder slots), and by this reasoning the real bound is lower by
+that much. The tighter bounds are not proved.
+
+.. list-table:: Progress properties
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Name
+     - Property
+   * - ``m_freed_in_time``
+     - Assumption. A held tracker entry has an age of at most ``limit``.
+   * - ``m_done_in_time``
+     - Assumption. An owed reorder slot has an age of at most ``limit``.
+   * - ``a_ready_in_time``
+     - ``rsv.ready`` is low for at most ``limit`` + 1 cycles in a row.
+   * - ``a_room_in_time``
+     - ``can_alloc`` is low for at most ``limit`` + 2 cycles in a row.
+   * - ``a_held``
+     - Lemma. The tracker's occupied set equals the held set, and every held entry
+       keeps the job of its reservation.
+   * - ``a_held_through``
+     - Lemma. Every held entry is at least as old as the current run of full
+       cycles.
+   * - ``a_slot_agrees``
+     - Lemma. An owed slot is allocated in the buffer, and its done and release bits
+       match the ends and releases seen since its allocation. An allocated slot that
+       is not owed has both bits set.
+   * - ``a_tail_through``
+     - Lemma. While the buffer is full, the tail slot, if owed, is at least as old
+       as the current run of full cycles.
+   * - ``c_full_run``
+     - Cover. Three full cycles in a row are reached, so the assumptions do not
+       rule out a full table.
+
+The lemmas make the bound inductive and are proved with it. Without them, ``abc
+pdr`` had not finished either progress proof with a 6-bit bound after five minutes,
+when the runs were stopped.
+
 Results
 -------
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 30 20 10 20
+   :widths: 18 30 7 25 20
 
    * - Proof
      - Size
-     - Engine
      - k
-     - Result
+     - ``kind`` and ``cover``
+     - ``pdr``
    * - ``tracker``
      - 16 entries, 8 read checks
-     - smtbmc yices
      - 2
-     - proved, 13 s
+     - proved, 16 s
+     - proved, 777 s
    * - ``reorder``
      - 8 slots
-     - smtbmc yices
      - 12
      - proved, 1 s
+     - proved, 8 s
+   * - ``tracker_progress``
+     - 16 entries, bound up to 1,023 cycles (63 for ``pdr``)
+     - 2
+     - proved, 10 s; cover reached at step 21, 20 s
+     - proved, 75 s
+   * - ``reorder_progress``
+     - 8 slots, bound up to 1,023 cycles (63 for ``pdr``)
+     - 12
+     - proved, 2 s; cover reached at step 13, 1 s
+     - proved, 57 s
 
-Both results were measured by ``make formal``. The times are wall-clock times of
-one run on a shared machine.
-
-Progress is not proved. The tracker frees an entry only when the append path frees
-or releases it after the write responses return. A bound on how long an entry stays
-occupied depends on the append path and the memory. The same holds for the
-slots of the reorder buffer.
+The ``kind`` and ``cover`` results were measured by ``make formal``, which took 56 s
+in all, and the ``pdr`` results by ``make formal-pdr``. The times are wall-clock
+times of one run each on a shared machine with a load average of about 25.

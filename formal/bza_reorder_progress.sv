@@ -1,5 +1,5 @@
-// abc pdr needs about one frame per cycle of the bound, so its task narrows the
-// bound to 6 bits.
+// abc pdr does not finish with a 10-bit bound, so its task narrows the bound to
+// 6 bits.
 `ifndef PROGRESS_LIMIT_W
 `define PROGRESS_LIMIT_W 10
 `endif

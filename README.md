@@ -70,7 +70,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 |---|---|---|---|
 | top-level tests, CI list | 84 of 84 pass | all | `make test` |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
-| formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots) | both proved by k-induction | proved | `make formal` |
+| formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
+| the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
@@ -136,7 +137,8 @@ is missing and runs it.
 | `make lint` | Verilator `-Wall` and slang on every shipped build (ROWS 32 and 8) |
 | `make elab` | Yosys elaboration of the design at ROWS=2 checked for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, reference-model self-tests, numerics check, top-level tests, mutants |
-| `make formal` | SymbiYosys proofs of `doc/formal.rst` |
+| `make formal` | SymbiYosys proofs and covers of `doc/formal.rst` |
+| `make formal-pdr` | the same proofs with the `abc pdr` engine (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/testplan.rst` (outside CI) |
 | `make soak` | randomized workloads over the seeds of `dv/tests/cases/soak.list` on both builds (outside CI) |
 | `make perf` | throughput runs (outside CI) |
@@ -186,9 +188,11 @@ passes, so the verdicts are those of a proof run after the test.
   synthesis figures. No layout has been run.
 - `make coverage` is not part of `make ci`, because on its own it took 25 minutes
   with at most two processes at a time on the shared 8-core machine.
-- Progress (an entry of the write tracker or a reorder slot is freed in bounded
-  time) is not proved. The tracker and the reorder buffer are proved only for
-  safety, at their shipped sizes.
+- Progress of the write tracker and the reorder buffer is proved only under an
+  assumed bound on their environment: every tracker entry is freed or released, and
+  every reorder burst ends and is released, within a bound of at most 1,023 cycles
+  (63 cycles in the `abc pdr` runs). That the memory and the compute side keep such
+  a bound is not proved, and the proved bounds on a full table are not tight.
 - The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
   RAM macro, because the token merge looks it up combinationally.
 - `make ci` took 15 minutes 24 seconds on 8 cores with one other simulation
