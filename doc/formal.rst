@@ -215,24 +215,24 @@ Results
    * - ``tracker``
      - 16 entries, 8 read checks
      - 2
-     - proved, 16 s
+     - proved, 13 s
      - proved, 777 s
    * - ``reorder``
      - 8 slots
      - 12
-     - proved, 1 s
+     - proved, under 1 s
      - proved, 8 s
    * - ``tracker_progress``
      - 16 entries, bound up to 1,023 cycles (63 for ``pdr``)
      - 2
-     - proved, 10 s; cover reached at step 21, 20 s
+     - proved, 8 s; cover reached at step 21, 18 s
      - proved, 75 s
    * - ``reorder_progress``
      - 8 slots, bound up to 1,023 cycles (63 for ``pdr``)
      - 12
-     - proved, 2 s; cover reached at step 13, 1 s
+     - proved, 1 s; cover reached at step 13, 1 s
      - proved, 57 s
 
-The ``kind`` and ``cover`` results were measured by ``make formal``, which took 56 s
+The ``kind`` and ``cover`` results were measured by ``make formal``, which took 46 s
 in all, and the ``pdr`` results by ``make formal-pdr``. The times are wall-clock
-times of one run each on a shared machine with a load average of about 25.
+times of one run each on a shared machine with a load average of 25 to 35.
