@@ -99,7 +99,8 @@ the test or run that covers it.
      - medium
      - Tracker entries are address ranges.
      - ``append_four_concurrent_cross_page``, the tracker unit testbench, and the
-       tracker proof of ``make formal`` (four entries)
+       tracker proofs of ``make formal`` (16 entries, safety and
+       progress)
    * - DR10
      - An append to a page that it did not open reserves, releases the next job,
        and then its scale read returns SLVERR or NaN. None of the listed failures
