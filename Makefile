@@ -194,10 +194,9 @@ SYNTH_softmax_TOP := bza_softmax
 SYNTH_wb_TOP := bza_wb
 SYNTH_score_TOP := bza_score
 SYNTH_score_row_TOP := bza_score_row
+SYNTH_score_row_STAGE := *u_dot/sum_q3* *u_dot/carry_q3*
 SYNTH_score_rows4_TOP := bza_score
 SYNTH_score_rows4_PARAMS := ROWS 4
-SYNTH_score_rows16_TOP := bza_score
-SYNTH_score_rows16_PARAMS := ROWS 16
 SYNTH_pv_TOP := bza_pv
 SYNTH_pv_LOOP := *u_lanes/u_lanes/*_q*
 # the PV array at 32 rows takes hours, because the front end makes one module per
@@ -236,6 +235,7 @@ synth-%:
 	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
 	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc LOOP_CELLS='$(SYNTH_$*_LOOP)' \
+	  STAGE_CELLS='$(SYNTH_$*_STAGE)' \
 	  openroad -exit -no_init syn/synth_report.tcl > $(BUILD)/synth/$*/report.log 2>&1; \
 	  status=$$?; sed -n '/^unit /,$$p' $(BUILD)/synth/$*/report.log; exit $$status
 

@@ -53,6 +53,13 @@ if {[info exists ::env(LOOP_CELLS)] && $::env(LOOP_CELLS) ne ""} {
   report_checks -path_delay max -from $loop -to $loop -format full -fields {fanout} -digits 1
 }
 
+# worst path into the registers of one stage, for a build that names them
+if {[info exists ::env(STAGE_CELLS)] && $::env(STAGE_CELLS) ne ""} {
+  set stage [get_cells -hierarchical $::env(STAGE_CELLS)]
+  puts "stage: [llength $stage] registers matching $::env(STAGE_CELLS)"
+  report_checks -path_delay max -to $stage -format full -fields {fanout} -digits 1
+}
+
 # failing endpoints per unit
 foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
                     -endpoint_path_count 1 -slack_max 0] {
