@@ -13,9 +13,9 @@ fixed-latency pipelines without stalls. The arithmetic is the bit-exact numerics
 The row count is the parameter ``ROWS`` (default 32). The softmax writes every
 row-wide structure as arrays with loops rather than as instance arrays, so its
 simulation model stays the same size for any ``ROWS``. The score array and the PV
-array are instance arrays of rows instead: synthesis then maps every row as a module
-of its own, no register drives more than one row, and no synthesized module of the PV
-array holds more than 32 accumulator lanes (see Rows and PV accumulator array).
+array are instance arrays of rows instead, so synthesis maps every row as a module of
+its own and no synthesized module of the PV array holds more than 32 accumulator
+lanes (see Rows and PV accumulator array).
 
 Ports
 -----
@@ -430,13 +430,9 @@ recurrence). The PV array has not been synthesized at 32 rows.
 Score array
 ~~~~~~~~~~~
 
-One score row (``bza_score_row`` at full width) and the score array at fewer rows
-were synthesized with the stock flow and timed before placement at the slow corner,
-3.0 ns clock, IO delays of 20%, on data pins. In every build the worst path lies in
-stage 1 of a row. It starts at a bit of the row's K register and runs through the
-E4M3 decode, the exponent-key add and the maximum of a group of 16 keys to
-``group_q1``. The 129-operand tree of stage 3 and the Q write and swap paths from
-the ports have more slack.
+One score row (``bza_score_row``) and the score array at four rows were synthesized
+with the stock flow and timed before placement at the slow corner, 3.0 ns clock, IO
+delays of 20%, on data pins.
 
 .. list-table::
    :header-rows: 1
@@ -460,10 +456,40 @@ the ports have more slack.
 
 A row has about 177,000 cells, of which the Q sets, the input copies and the key
 decode take 21,700. The shared part of ``bza_score`` (masks, sideband, swap state
-and the page factor) has about 11,400 cells at 4 rows. Yosys spent about 200 s of
-CPU time per row at one and at four rows, with a peak of 1.6 GB at four rows, so the
-array at 32 rows (about 5.7 million cells) has not been run through ``make
-synth-score``.
+and the page factor) has about 11,400 cells at four rows.
+
+In both builds the worst path lies in stage 1 of a row. It starts at a bit of the
+row's K register and runs through the E4M3 decode, the exponent-key add and the
+maximum of a group of 16 keys to ``group_q1``. ``make synth-score_row`` also reports
+the worst path into the registers of the 129-operand tree (``sum_q3`` and
+``carry_q3``). It starts at a bit of an alignment distance (``shift_q2``), reaches
+the tree after 12 cells of alignment shift and inversion (0.49 ns) and passes 27
+cells in the tree.
+
+.. list-table:: Paths of ``make synth-score_row``
+   :header-rows: 1
+   :widths: 20 25 25 15 15
+
+   * - Stage
+     - Start
+     - End
+     - Arrival
+     - Slack
+   * - 1 (worst path)
+     - ``in_key[691]``
+     - ``u_dot/group_q1[18]``
+     - 1.64 ns
+     - +1.34 ns
+   * - 3 (tree)
+     - ``u_dot/shift_q2[576]``
+     - ``u_dot/sum_q3[14]``
+     - 1.50 ns
+     - +1.48 ns
+
+The array at 32 rows (``make synth-score``, an estimated 5.7 million cells)
+has no result. Yosys took about 200 s of CPU time and 1.2 GB for one row, and the
+runs at 16 and 32 rows were stopped before synthesis finished, so the 32-row array
+has not been timed.
 
 Assertions
 ----------
@@ -476,7 +502,8 @@ Assertions
      - Property
    * - ``bza_score_chk``
      - writes and commits only while the shadow set is free; a first token finds its
-       own Q set active; masked rows follow the mask rule exactly
+       own Q set active; the input valid and swap state copied into row 0 equal those
+       of ``bza_score``; masked rows follow the mask rule exactly
    * - ``bza_softmax_chk``
      - exactly one ``v_req`` per token that is not a kill token,
        ``V_PULL_LATENCY`` cycles before its prob beat; a masked row carries no term;
