@@ -573,9 +573,9 @@ by name (``+seed_name=``, default ``compute-unit-first``).
    * - ``make unit-compute`` (32 rows)
      - 1,043
      - pass
-   * - 8 rows (``-GROWS=8``)
-     - 1,038
+   * - 8 rows (the same bench built by hand with ``-GROWS=8``, no make target)
+     - 1,040
      - pass
 
 The seed names ``compute-unit-second`` and ``compute-unit-third`` also pass at both
-sizes. The 32-row build and run take one to two minutes.
+sizes. The 32-row build and run take two to four minutes.
