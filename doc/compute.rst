@@ -486,6 +486,11 @@ cells in the tree.
      - 1.50 ns
      - +1.48 ns
 
+``make timing-score`` takes the dot product pipeline (``bza_dot_row``) alone, with
+the unit constraints (no IO delay) and without the area script. Its worst path runs
+in stage 2, from ``group_q1`` through the row maximum and an alignment distance to
+``shift_q2``, and arrives after 1.60 ns, a slack of +1.38 ns.
+
 The array at 32 rows (``make synth-score``, an estimated 5.7 million cells)
 has no result. Yosys took about 200 s of CPU time and 1.2 GB for one row, and the
 runs at 16 and 32 rows were stopped before synthesis finished, so the 32-row array

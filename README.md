@@ -82,7 +82,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.345 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
-| score row, slow corner, before placement | +1.08 ns slack at 3.0 ns | 0 | `make timing-score` |
+| score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
 | mutants, first draw (M01 to M30) | 26 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
 | mutants of the write tracker and append unit (M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
 | line and branch coverage of `rtl/` | lines 99.8% (1253 of 1256), branches 99.4% (1444 of 1452), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` |
