@@ -191,6 +191,8 @@ SYNTH_top_TOP := bza_top
 SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
 SYNTH_qload_TOP := bza_qload
 SYNTH_softmax_TOP := bza_softmax
+# reference maximum and running-sum lanes, each reported as its own loop
+SYNTH_softmax_LOOP := *u_rows/max_q* *u_sum/*_q*
 SYNTH_wb_TOP := bza_wb
 SYNTH_score_TOP := bza_score
 SYNTH_score_row_TOP := bza_score_row

@@ -46,11 +46,17 @@ report_checks -path_delay max -format summary -digits 1 -group_path_count 10
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
-# worst path of a register loop, for a build that names the loop's registers
-if {[info exists ::env(LOOP_CELLS)] && $::env(LOOP_CELLS) ne ""} {
-  set loop [get_cells -hierarchical $::env(LOOP_CELLS)]
-  puts "loop: [llength $loop] registers matching $::env(LOOP_CELLS)"
-  report_checks -path_delay max -from $loop -to $loop -format full -fields {fanout} -digits 1
+# worst path of each register loop a build names, one pattern per loop
+if {[info exists ::env(LOOP_CELLS)]} {
+  foreach pattern $::env(LOOP_CELLS) {
+    set loop [get_cells -hierarchical $pattern]
+    puts "loop: [llength $loop] registers matching $pattern"
+    if {[llength $loop] == 0} {
+      puts "synth: no register matches loop pattern $pattern"
+      exit 1
+    }
+    report_checks -path_delay max -from $loop -to $loop -format full -fields {fanout} -digits 1
+  }
 }
 
 # failing endpoints per unit
