@@ -186,10 +186,10 @@ Pipelining the recurrence
 The usual online softmax multiplies the running sum and the 128 accumulators of a
 row by 2^(M_old - M_new) whenever the maximum moves. That puts an exponential, a
 multiply and an add into one loop, far more than one 3.0 ns cycle (the exponential
-alone takes eight stages here, see Stages). Such a loop
-is pipelined by data-stream interleaving, in which independent partitions (the two
-compute slots) take turns through a loop of several stages, together with loop
-retiming, which places the added registers around the loop. Both are described in
+alone takes eight stages here, see Stages). Such a loop is pipelined by
+data-stream interleaving, in which independent partitions (the two compute slots)
+take turns through a loop of several stages, together with loop retiming, which
+places the added registers around the loop. Both are described in
 "Power and Area Efficient VLSI Architectures for Communication Signal Processing",
 sections II.B "Data-Stream Interleaving" and II.D "Loop Retiming". Every row and
 lane would then need one state set per slot.
@@ -207,19 +207,43 @@ remain each close in one cycle:
 * the PV accumulators, one lane per row and dimension.
 
 In the accumulator the exponent difference of the next term is formed one cycle
-ahead against each exponent the accumulator can take, which is loop retiming
-applied to a one-stage loop. It leaves the term-wins compare, the alignment shift
-and one 56-bit add inside the loop (see Accumulate loop). Because every loop fits in
-one cycle, the two compute slots share one state set per row, and the first token of
-a partition enters the loop in the cycle after the last token of the previous one
-(see Compute slots). No interleaving is needed.
+ahead against each exponent the accumulator can take, and the one that matches the
+current add is registered. The subtract thereby moves across the loop register,
+which is loop retiming applied to a one-stage loop. It leaves the term-wins compare,
+the alignment shift and one 56-bit add inside the loop (see Accumulate loop).
+Because every loop fits in one cycle, the two compute slots share one state set per
+row, and the first token of a partition enters the loop in the cycle after the last
+token of the previous one (see Compute slots). No interleaving is needed.
 
-The whole softmax was synthesized at 32 rows by ``make synth`` (``synth-softmax``)
-and timed before placement at the slow corner with a 3.0 ns clock. Its worst path
-runs from the V-scale partial products to ``term_exp`` and lies outside the loops,
-so the reference-maximum loop and the 32 running-sum lanes have at least that
-slack. The PV accumulators use the same lane, which was timed alone with
-``make timing-lane`` (see Timing). The PV array has not been synthesized at 32 rows.
+The softmax was synthesized at 32 rows with ``make synth-softmax`` (one of the
+builds of ``make synth``) and timed before placement at the slow corner with an
+ideal 3.0 ns clock. The build reports the worst path from a loop register back to a
+loop register for each loop on its own (``max_q`` for the reference maximum, the
+registers of ``u_sum`` for the running sums), as well as the worst path of the
+block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Path
+     - Route
+     - Arrival
+     - Slack
+   * - reference-maximum loop
+     - one bit of M through the 17-bit compare and the select to another bit of M
+       in the same row
+     - 0.55 ns
+     - +2.43 ns
+   * - running-sum loop
+     - the grow-test bits of A through the shift controls, the alignment shift and
+       the 56-bit prefix add to A in the same lane
+     - 1.17 ns
+     - +1.82 ns
+   * - whole block
+     - V-scale partial products to ``term_exp``, outside the loops
+     - 1.33 ns
+     - +1.65 ns
 
 .. list-table::
    :header-rows: 1
@@ -231,10 +255,14 @@ slack. The PV accumulators use the same lane, which was timed alone with
      - 1,399,400
    * - area
      - 163,312 um\ :sup:`2`
-   * - worst slack at 3.0 ns
-     - +1.65 ns
    * - negative-slack endpoints
      - none
+
+These figures carry no wire delay. The running-sum loop is the most exposed to it,
+because its select and shift-control nets fan out across all 56 bits. One lane
+placed alone with ``make timing-lane`` has +1.39 ns of slack (see Timing). The PV
+accumulators use the same lane, and the PV array has not been synthesized at 32
+rows.
 
 Stages
 ~~~~~~
