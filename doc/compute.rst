@@ -651,7 +651,7 @@ by name (``+seed_name=``, default ``compute-unit-first``).
      - 1,043
      - pass
    * - 8 rows (the same bench built by hand with ``-GROWS=8``, no make target)
-     - 1,040
+     - 1,043
      - pass
 
 The seed names ``compute-unit-second`` and ``compute-unit-third`` also pass at both
