@@ -13,9 +13,9 @@ fixed-latency pipelines without stalls. The arithmetic is the bit-exact numerics
 The row count is the parameter ``ROWS`` (default 32). The softmax writes every
 row-wide structure as arrays with loops rather than as instance arrays, so its
 simulation model stays the same size for any ``ROWS``. The score array and the PV
-array are instance arrays of rows instead: synthesis then maps every row as a module
-of its own, no register drives more than one row, and no synthesized module of the PV
-array holds more than 32 accumulator lanes (see Rows and PV accumulator array).
+array are instance arrays of rows instead, so synthesis maps every row as a module of
+its own and no synthesized module of the PV array holds more than 32 accumulator
+lanes (see Rows and PV accumulator array).
 
 Ports
 -----
@@ -186,10 +186,10 @@ Pipelining the recurrence
 The usual online softmax multiplies the running sum and the 128 accumulators of a
 row by 2^(M_old - M_new) whenever the maximum moves. That puts an exponential, a
 multiply and an add into one loop, far more than one 3.0 ns cycle (the exponential
-alone takes eight stages here, see Stages). Such a loop
-is pipelined by data-stream interleaving, in which independent partitions (the two
-compute slots) take turns through a loop of several stages, together with loop
-retiming, which places the added registers around the loop. Both are described in
+alone takes eight stages here, see Stages). Such a loop is pipelined by
+data-stream interleaving, in which independent partitions (the two compute slots)
+take turns through a loop of several stages, together with loop retiming, which
+places the added registers around the loop. Both are described in
 "Power and Area Efficient VLSI Architectures for Communication Signal Processing",
 sections II.B "Data-Stream Interleaving" and II.D "Loop Retiming". Every row and
 lane would then need one state set per slot.
@@ -207,19 +207,43 @@ remain each close in one cycle:
 * the PV accumulators, one lane per row and dimension.
 
 In the accumulator the exponent difference of the next term is formed one cycle
-ahead against each exponent the accumulator can take, which is loop retiming
-applied to a one-stage loop. It leaves the term-wins compare, the alignment shift
-and one 56-bit add inside the loop (see Accumulate loop). Because every loop fits in
-one cycle, the two compute slots share one state set per row, and the first token of
-a partition enters the loop in the cycle after the last token of the previous one
-(see Compute slots). No interleaving is needed.
+ahead against each exponent the accumulator can take, and the one that matches the
+current add is registered. The subtract thereby moves across the loop register,
+which is loop retiming applied to a one-stage loop. It leaves the term-wins compare,
+the alignment shift and one 56-bit add inside the loop (see Accumulate loop).
+Because every loop fits in one cycle, the two compute slots share one state set per
+row, and the first token of a partition enters the loop in the cycle after the last
+token of the previous one (see Compute slots). No interleaving is needed.
 
-The whole softmax was synthesized at 32 rows by ``make synth`` (``synth-softmax``)
-and timed before placement at the slow corner with a 3.0 ns clock. Its worst path
-runs from the V-scale partial products to ``term_exp`` and lies outside the loops,
-so the reference-maximum loop and the 32 running-sum lanes have at least that
-slack. The PV accumulators use the same lane, which was timed alone with
-``make timing-lane`` (see Timing). The PV array has not been synthesized at 32 rows.
+The softmax was synthesized at 32 rows with ``make synth-softmax`` (one of the
+builds of ``make synth``) and timed before placement at the slow corner with an
+ideal 3.0 ns clock. The build reports the worst path from a loop register back to a
+loop register for each loop on its own (``max_q`` for the reference maximum, the
+registers of ``u_sum`` for the running sums), as well as the worst path of the
+block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Path
+     - Route
+     - Arrival
+     - Slack
+   * - reference-maximum loop
+     - one bit of M through the 17-bit compare and the select to another bit of M
+       in the same row
+     - 0.55 ns
+     - +2.43 ns
+   * - running-sum loop
+     - the grow-test bits of A through the shift controls, the alignment shift and
+       the 56-bit prefix add to A in the same lane
+     - 1.17 ns
+     - +1.82 ns
+   * - whole block
+     - V-scale partial products to ``term_exp``, outside the loops
+     - 1.33 ns
+     - +1.65 ns
 
 .. list-table::
    :header-rows: 1
@@ -231,10 +255,16 @@ slack. The PV accumulators use the same lane, which was timed alone with
      - 1,399,400
    * - area
      - 163,312 um\ :sup:`2`
-   * - worst slack at 3.0 ns
-     - +1.65 ns
    * - negative-slack endpoints
      - none
+
+These figures carry no wire delay. The running-sum loop is the most exposed to it,
+because its select and shift-control nets fan out across all 56 bits. One lane
+placed alone with ``make timing-lane`` has +1.39 ns of slack (see Timing). The PV
+accumulators use the same lane. In the PV array at two rows (``make
+synth-pv-rows``) the worst path is the accumulator loop of a lane, from an
+accumulator bit through the shift controls and the 56-bit add back to the
+accumulator, with an arrival of 1.18 ns and a slack of +1.81 ns (see Timing).
 
 Stages
 ~~~~~~
@@ -357,7 +387,8 @@ At a token with ``last`` set, the end states and the token's sideband are loaded
 the cycle of the prob beat and the accumulators three cycles later, when the last
 add is complete. ``drain.valid`` rises in the cycle of that load, because a read
 reaches the drain copy two cycles after its address at the earliest, and falls in the
-cycle after ``free``. For a kill token the accumulators are not copied and ``drain.kill`` is set.
+cycle after ``free``. A ``free`` in the load cycle itself is allowed and clears the
+set. For a kill token the accumulators are not copied and ``drain.kill`` is set.
 Every lane group keeps the drain copy of its own 32 accumulators and every row its
 own end state, each loaded by its own copy of the end mark.
 
@@ -425,18 +456,14 @@ through the shift controls to A.
      - +1.39 ns
 
 The whole softmax at 32 rows is timed by ``make synth`` (see Pipelining the
-recurrence). The PV array has not been synthesized at 32 rows.
+recurrence).
 
 Score array
 ~~~~~~~~~~~
 
-One score row (``bza_score_row`` at full width) and the score array at fewer rows
-were synthesized with the stock flow and timed before placement at the slow corner,
-3.0 ns clock, IO delays of 20%, on data pins. In every build the worst path lies in
-stage 1 of a row. It starts at a bit of the row's K register and runs through the
-E4M3 decode, the exponent-key add and the maximum of a group of 16 keys to
-``group_q1``. The 129-operand tree of stage 3 and the Q write and swap paths from
-the ports have more slack.
+One score row (``bza_score_row``) and the score array at four rows were synthesized
+with the stock flow and timed before placement at the slow corner, 3.0 ns clock, IO
+delays of 20%, on data pins.
 
 .. list-table::
    :header-rows: 1
@@ -460,10 +487,85 @@ the ports have more slack.
 
 A row has about 177,000 cells, of which the Q sets, the input copies and the key
 decode take 21,700. The shared part of ``bza_score`` (masks, sideband, swap state
-and the page factor) has about 11,400 cells at 4 rows. Yosys spent about 200 s of
-CPU time per row at one and at four rows, with a peak of 1.6 GB at four rows, so the
-array at 32 rows (about 5.7 million cells) has not been run through ``make
-synth-score``.
+and the page factor) has about 11,400 cells at four rows.
+
+In both builds the worst path lies in stage 1 of a row. It starts at a bit of the
+row's K register and runs through the E4M3 decode, the exponent-key add and the
+maximum of a group of 16 keys to ``group_q1``. ``make synth-score_row`` also reports
+the worst path into the registers of the 129-operand tree (``sum_q3`` and
+``carry_q3``). It starts at a bit of an alignment distance (``shift_q2``), reaches
+the tree after 12 cells of alignment shift and inversion (0.49 ns) and passes 27
+cells in the tree.
+
+.. list-table:: Paths of ``make synth-score_row``
+   :header-rows: 1
+   :widths: 20 25 25 15 15
+
+   * - Stage
+     - Start
+     - End
+     - Arrival
+     - Slack
+   * - 1 (worst path)
+     - ``in_key[691]``
+     - ``u_dot/group_q1[18]``
+     - 1.64 ns
+     - +1.34 ns
+   * - 3 (tree)
+     - ``u_dot/shift_q2[576]``
+     - ``u_dot/sum_q3[14]``
+     - 1.50 ns
+     - +1.48 ns
+
+``make timing-score`` takes the dot product pipeline (``bza_dot_row``) alone, with
+the unit constraints (no IO delay) and without the area script. Its worst path runs
+in stage 2, from ``group_q1`` through the row maximum and an alignment distance to
+``shift_q2``, and arrives after 1.60 ns, a slack of +1.38 ns.
+
+The array at 32 rows (``make synth-score``, an estimated 5.7 million cells)
+has no result. Yosys took about 200 s of CPU time and 1.2 GB for one row, and the
+runs at 16 and 32 rows were stopped before synthesis finished, so the 32-row array
+has not been timed.
+
+PV array
+~~~~~~~~
+
+The PV array was synthesized at ``SYNTH_PV_ROWS`` rows (default 2) by ``make
+synth-pv-rows`` with the same flow and corner as the score array. The build contains
+the V register and decode, the drain valid logic and the row select of the drain
+read besides the rows. The worst path of the build lies in the accumulator loop of a
+lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Instance
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack
+   * - ``bza_pv`` outside the rows
+     - 13,144
+     - 2,486
+     -
+   * - row 0
+     - 693,032
+     - 75,755
+     -
+   * - row 1
+     - 691,742
+     - 75,655
+     -
+   * - total
+     - 1,397,918
+     - 153,895
+     - +1.81 ns
+
+The accumulator loop arrives at 1.18 ns. No endpoint has negative slack. The
+synthesis step took 1,833 s of CPU time with a peak of 3.5 GB. ABC maps every lane
+group, its accumulator lanes and its adder as modules of their own, so this work
+grows with the row count, and the array has not been synthesized at 32 rows. ``make
+synth-pv-row`` builds one ``bza_pv_row`` alone. It was not run for these figures.
 
 Assertions
 ----------
@@ -476,14 +578,16 @@ Assertions
      - Property
    * - ``bza_score_chk``
      - writes and commits only while the shadow set is free; a first token finds its
-       own Q set active; masked rows follow the mask rule exactly
+       own Q set active; the input valid and swap state copied into row 0 equal those
+       of ``bza_score``; masked rows follow the mask rule exactly
    * - ``bza_softmax_chk``
      - exactly one ``v_req`` per token that is not a kill token,
        ``V_PULL_LATENCY`` cycles before its prob beat; a masked row carries no term;
        at most one partition end in the pipeline
    * - ``bza_pv_chk``
-     - the drain set is not loaded while valid; ``free`` only while valid; the drain
-       set held valid from the fourth cycle after the last prob beat
+     - the drain set is not loaded while valid; ``free`` only while ``drain.valid``
+       is set; ``drain.valid`` set from the third cycle after the last prob beat
+       until ``free``
 
 The checkers are listed in ``rtl/compute/compute_chk.f`` and bound with ``bind``.
 
@@ -518,8 +622,8 @@ by name (``+seed_name=``, default ``compute-unit-first``).
    * - moving maximum
      - 32 tokens whose score rises token by token
    * - kill
-     - a kill token after six tokens, a partition of one kill token, then a clean
-       partition
+     - a kill token after six tokens, a partition of one kill token whose drain set
+       is freed in its load cycle, then a clean partition
    * - back to back
      - a 40-token partition followed at once by short partitions that reuse its Q set
    * - subnormal and NaN
@@ -546,9 +650,9 @@ by name (``+seed_name=``, default ``compute-unit-first``).
    * - ``make unit-compute`` (32 rows)
      - 1,043
      - pass
-   * - 8 rows (``-GROWS=8``)
-     - 1,038
+   * - 8 rows (the same bench built by hand with ``-GROWS=8``, no make target)
+     - 1,043
      - pass
 
 The seed names ``compute-unit-second`` and ``compute-unit-third`` also pass at both
-sizes. The 32-row build and run take one to two minutes.
+sizes. The 32-row build and run take two to four minutes.
