@@ -35,7 +35,7 @@ all: ci
 # only after it has gone through every goal, so the proofs would otherwise start last.
 ci:
 	@dv/mutants/run.sh prepare
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target MUTANT_PREPARED=1 \
+	@TOP_FIRST=1 $(MAKE) --no-print-directory -j$(JOBS) --output-sync=target MUTANT_PREPARED=1 \
 	  tb-test mutants-equiv elab unit mutants lint model-test numerics formal
 
 # lint: every shipped build through Verilator and slang
@@ -78,6 +78,14 @@ unit: $(addprefix unit-,$(UNITS))
 TB_BUILD := $(BUILD)/tb
 TB_JOBS ?= $(JOBS)
 include dv/tb/tb.mk
+# In the test command the unit models and the mutants wait for the two top-level models.
+# These head the longest chain, and beside some fifty other model builds each drew about one
+# job from the pool. TOP_FIRST comes from the environment and is kept from the mutant copies.
+unexport TOP_FIRST
+ifneq ($(TOP_FIRST),)
+$(foreach u,$(UNITS),$(BUILD)/unit/$(u)/tb_$(u)) $(addprefix mutant-,$(MUTANT_IDS)): | $(TB_BIN32) $(TB_BIN8)
+endif
+
 MODEL_ARGS := MODEL_BUILD=$(BUILD)/model_tb NUMERICS_BUILD=$(BUILD)/numerics
 
 model-test:
