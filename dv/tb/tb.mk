@@ -24,6 +24,11 @@ TB_VFLAGS := --cc --exe --timing --assert -Wall -Wno-fatal --unroll-count 4 \
 # compile takes a fifth of the -O2 time and the tests run about a tenth slower.
 TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# In make ci the two models are compiled with half the job count each, outside the shared pool.
+# Drawn from the pool they got about one job each, because the proofs, the elaboration and lint
+# held the other slots for most of the compile.
+TB_COMPILE_JOBS ?= $(if $(TOP_FIRST),-j$(shell echo $$(( ($(TB_JOBS) + 1) / 2 ))))
+
 TB_BIN32 := $(TB_BUILD)/rows32/Vbza_top
 TB_BIN8 := $(TB_BUILD)/rows8/Vbza_top
 TB_NUMERICS := $(TB_BUILD)/numerics
@@ -38,7 +43,7 @@ $(TB_BUILD)/rows%/Vbza_top: $(TB_DEPS)
 	@$(VERILATOR) $(TB_VFLAGS) -GROWS=$* -CFLAGS -DBZA_ROWS=$* -Mdir $(@D) -o Vbza_top \
 	  $(TB_RTL_ARGS) $(TB_SVA) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) $(TB_MODEL_FLAGS) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-	@$(MAKE) --no-print-directory -C $(@D) -f Vbza_top.mk $(TB_OPT) >> $(@D)/build.log 2>&1 \
+	@$(MAKE) --no-print-directory -C $(@D) -f Vbza_top.mk $(TB_OPT) $(TB_COMPILE_JOBS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 tb-build: $(TB_BIN32) $(TB_BIN8)
