@@ -74,7 +74,9 @@ run_equiv() {
   local status=not-proved
   if python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     sed -e "s#@GOLD@#$work/gold#g" -e "s#@GATE@#$copy#g" "$proof" > "$copy/$id.eqy"
-    if (cd "$copy" && timeout "$limit" eqy -j 2 -f "$id.eqy" > eqy.log 2>&1); then
+    # eqy starts its solvers in process groups of their own and stops them on SIGTERM, so
+    # timeout stays in the caller's group to pass on a stop of the whole run.
+    if (cd "$copy" && timeout --foreground "$limit" eqy -j 2 -f "$id.eqy" > eqy.log 2>&1); then
       status=equivalent
     fi
   fi
