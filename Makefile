@@ -78,9 +78,11 @@ unit: $(addprefix unit-,$(UNITS))
 TB_BUILD := $(BUILD)/tb
 TB_JOBS ?= $(JOBS)
 include dv/tb/tb.mk
-# In the test command the unit models and the mutants wait for the two top-level models.
-# These head the longest chain, and beside some fifty other model builds each drew about one
-# job from the pool. TOP_FIRST comes from the environment and is kept from the mutant copies.
+
+# top-level models first in make ci
+# The unit models and the mutants wait for both top-level models, which head the longest
+# chain. TOP_FIRST is set in the environment of the ci sub-make and not exported, so the
+# builds in the mutant copies do not see it.
 unexport TOP_FIRST
 ifneq ($(TOP_FIRST),)
 $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/tb_$(u)) $(addprefix mutant-,$(MUTANT_IDS)): | $(TB_BIN32) $(TB_BIN8)

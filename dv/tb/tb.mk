@@ -25,8 +25,8 @@ TB_VFLAGS := --cc --exe --timing --assert -Wall -Wno-fatal --unroll-count 4 \
 TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # In make ci the two models are compiled with half the job count each, outside the shared pool.
-# Drawn from the pool they got about one job each, because the proofs, the elaboration and lint
-# held the other slots for most of the compile.
+# Drawn from the pool they got about one job each, because the proofs, the elaboration, lint and
+# the unit builds held the other slots for most of the compile.
 TB_COMPILE_JOBS ?= $(if $(TOP_FIRST),-j$(shell echo $$(( ($(TB_JOBS) + 1) / 2 ))))
 
 TB_BIN32 := $(TB_BUILD)/rows32/Vbza_top
