@@ -145,14 +145,17 @@ is missing and runs it.
 | `make timing-lane`, `timing-softmax`, `timing-score` | unit synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 
 `make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
-default. The Verilator models are compiled at `-O1` by sub-makes that draw on the
-same pool, every mutant and every eqy proof is one job of it, and the top-level
-harness takes a slot of the pool, through the make job server, for each test
-process it starts. The longest chains are started first: the top-level models and
-tests, the eqy proofs and the elaboration. Each unit testbench stops with an error
-when the unit shows no progress (a handshake, response or retirement) for a bounded
-number of cycles. A mutant run that reaches the 900-second limit of the mutant
-script counts as a failure, not as a kill.
+default. The unit models are compiled at `-O1` by sub-makes that draw on the pool,
+every mutant and every eqy proof is one job of it (a proof runs up to two processes
+of its own), and the top-level harness takes a slot of the pool, through the make
+job server, for each test process it starts. The two top-level models head the
+longest chain. They are started first and compiled at `-O1` with half of `JOBS`
+each, beside the pool, and the unit models and the mutants wait until both are
+built. Drawn from the pool, each of these models got about one compile job while the
+proofs, the elaboration and lint held the other slots. Each unit testbench stops
+with an error when the unit shows no progress (a handshake, response or retirement)
+for a bounded number of cycles. A mutant run that reaches the 900-second limit of
+the mutant script counts as a failure, not as a kill.
 
 The C++ of the Verilator models is compiled through ccache, which `.ci/run`
 installs, with the cache in `build/ccache`. A mutant's build waits for the
@@ -161,7 +164,18 @@ module and takes the rest from the cache. The eqy proof of a mutant that has one
 runs as its own job beside the mutant's build and test, and counts only if the test
 passes, so the verdicts are those of a proof run after the test.
 
-@TIMING@
+| Run of `.ci/run` on a fresh clone, empty `HOME` | Result | Wall time | CPU time |
+|---|---|---|---|
+| 8 cores, other jobs on the machine at a load average of 15 to 32 | passed | 31 min 31 s | 62 min user, 7 min system |
+| two cores (`taskset -c 0,1`, `JOBS=2`), other jobs at a load average of 8 to 11, also on those cores | passed | 30 min 21 s | 52 min user, 7 min system |
+
+The limit is 15 minutes on 8 cores. In the 8-core run the two top-level models
+were built after 13 minutes. The unit models, unit tests and mutants then held most
+of the pool until 30 minutes, and the top-level tests that had not started by then
+ran in the last 2 minutes. Each of the two numerics tests took 8 minutes of wall
+time. The other jobs ran in sessions of their own, and the kernel's autogroup
+scheduling gives every session an equal share of the CPU whatever its nice value, so
+the runs got only part of the cores they were given.
 
 ## Known issues
 
@@ -191,9 +205,11 @@ passes, so the verdicts are those of a proof run after the test.
   safety, at their shipped sizes.
 - The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
   RAM macro, because the token merge looks it up combinationally.
-- `make ci` took 15 minutes 24 seconds on 8 cores with one other simulation
-  running, just over the limit of 15 minutes, and far over the ten-minute aim. The
-  two-core run was stopped after 45 minutes, about two thirds through.
+- `make ci` has not been shown to meet its limit of 15 minutes on 8 cores. On the
+  shared machine, with other jobs at a load average of 15 to 32, `.ci/run` passed
+  in 31 minutes 31 seconds. A two-core run at a load average of 8 to 11 passed in
+  30 minutes 21 seconds, so the wall time is set by the other jobs as much as by
+  the test command. No run has been made on an otherwise idle machine.
 - The partition combiner assumes that a started job's partitions reach it back to
   back, which the scheduler guarantees, and the write-back unit retires partitions
   in order, so a long combine delays later retirements.
