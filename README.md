@@ -167,6 +167,7 @@ passes, so the verdicts are those of a proof run after the test.
 | Run of `.ci/run` on a fresh clone, empty `HOME` | Result | Wall time | CPU time |
 |---|---|---|---|
 | 8 cores, other jobs on the machine at a load average of 15 to 32 | passed | 31 min 31 s | 62 min user, 7 min system |
+| 8 cores, other jobs at a load average of 6 to 30 | passed | 20 min 30 s | 63 min user, 7 min system |
 | two cores (`taskset -c 0,1`, `JOBS=2`), other jobs at a load average of 8 to 11, also on those cores | passed | 30 min 21 s | 52 min user, 7 min system |
 
 The limit is 15 minutes on 8 cores. In the 8-core run the two top-level models
@@ -207,7 +208,7 @@ the runs got only part of the cores they were given.
   RAM macro, because the token merge looks it up combinationally.
 - `make ci` has not been shown to meet its limit of 15 minutes on 8 cores. On the
   shared machine, with other jobs at a load average of 15 to 32, `.ci/run` passed
-  in 31 minutes 31 seconds. A two-core run at a load average of 8 to 11 passed in
+  in 31 minutes 31 seconds, and at 6 to 30 in 20 minutes 30 seconds. A two-core run at a load average of 8 to 11 passed in
   30 minutes 21 seconds, so the wall time is set by the other jobs as much as by
   the test command. No run has been made on an otherwise idle machine.
 - The partition combiner assumes that a started job's partitions reach it back to
