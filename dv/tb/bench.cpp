@@ -1,12 +1,16 @@
 #include "bench.h"
 
 #include <verilated.h>
+#if VM_TRACE
 #include <verilated_fst_c.h>
+#endif
 #if VM_COVERAGE
 #include <verilated_cov.h>
 #endif
 
 #include <array>
+#include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 #include "Vbza_top.h"
@@ -69,10 +73,15 @@ Bench::Bench(uint64_t seed)
   context_->errorLimit(1 << 30);
   top_ = std::make_unique<Vbza_top>(context_.get(), "TOP");
   if (bench_options.trace) {
+#if VM_TRACE
     context_->traceEverOn(true);
     trace_ = std::make_unique<VerilatedFstC>();
     top_->trace(trace_.get(), 99);
     trace_->open(bench_options.trace_path.c_str());
+#else
+    fprintf(stderr, "+trace needs a model built with TB_TRACE=1\n");
+    std::exit(1);
+#endif
   }
 
   axi.add_observer(&sb);
@@ -93,7 +102,9 @@ Bench::Bench(uint64_t seed)
 }
 
 Bench::~Bench() {
+#if VM_TRACE
   if (trace_) trace_->close();
+#endif
   top_->final();
 #if VM_COVERAGE
   // the list runner starts every test as a process of its own, so each writes its own file
@@ -158,7 +169,9 @@ void Bench::edge() {
   top.s_axil_rready = axil_in.rready;
   top.clk = 0;
   top.eval();
+#if VM_TRACE
   if (trace_) trace_->dump(context_->time());
+#endif
   context_->timeInc(1);
 
   std::array<ReadPortOut, kReadPorts> read_out{};
@@ -209,7 +222,9 @@ void Bench::edge() {
 
   top.clk = 1;
   top.eval();
+#if VM_TRACE
   if (trace_) trace_->dump(context_->time());
+#endif
   context_->timeInc(1);
   cycle_ = now;
 

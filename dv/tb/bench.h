@@ -84,7 +84,9 @@ class Bench {
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vbza_top> top_;
+#if VM_TRACE
   std::unique_ptr<VerilatedFstC> trace_;
+#endif
   std::array<ReadPortIn, kReadPorts> read_in_{};
   uint64_t cycle_ = 0;
   bool rst_n_ = false;

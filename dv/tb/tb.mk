@@ -1,4 +1,6 @@
 TB_BUILD ?= build/tb
+# about a third of the model's C++ is trace code, so only the models of tb-run TRACE=1 trace
+TB_TRACE ?=
 TB_JOBS ?= $(shell nproc)
 TB_CASES ?= dv/tests/cases
 VERILATOR ?= verilator
@@ -17,7 +19,7 @@ TB_DEPS += $(wildcard dv/model/*.h) $(TB_MODEL_SRCS)
 TB_RTL_ARGS := -f $(TB_RTL_F) -f rtl/bza_chk.f
 
 TB_VFLAGS := --cc --exe --timing --assert -Wall -Wno-fatal --unroll-count 4 \
-  --x-assign unique --x-initial unique --trace-fst -O2 --top-module bza_top \
+  --x-assign unique --x-initial unique $(if $(TB_TRACE),--trace-fst) -O2 --top-module bza_top \
   -CFLAGS -I$(abspath dv/tb)
 
 # C++ optimisation of the model, passed to the makefile that Verilator writes. At -O1 the
@@ -57,8 +59,14 @@ tb-perf: tb-build
 tb-soak: tb-build
 	$(TB_BIN32) +list=$(TB_CASES)/soak.list $(TB_RUN_FLAGS) +logs=$(TB_BUILD)/soak +timeout=3600
 
+ifneq ($(TRACE),)
+tb-run:
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(TB_BUILD)/trace TB_TRACE=1 TRACE= \
+	  TEST=$(TEST) ROWS=$(ROWS) SEED=$(SEED) tb-run
+else
 tb-run: $(TB_BUILD)/rows$(or $(ROWS),32)/Vbza_top
-	$< +test=$(TEST) +verilator+rand+reset+2 $(if $(SEED),+seed=$(SEED)) $(if $(TRACE),+trace)
+	$< +test=$(TEST) +verilator+rand+reset+2 $(if $(SEED),+seed=$(SEED)) $(if $(TB_TRACE),+trace)
+endif
 
 tb-clean:
 	rm -rf $(TB_BUILD)
