@@ -181,14 +181,17 @@ timing-%:
 	  SDC=syn/unit.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1
 	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log
 
-# synthesis with the stock flow, timed at the slow corner before placement, of the
-# units whose size follows ROWS on their own at 32 rows. The top (synth-top, at
-# SYNTH_ROWS rows) is left out of the default list because its run did not finish:
-# ABC held 20 GB for over an hour on the flat PV lane module.
+# synthesis with the stock flow, timed at the slow corner before placement. A build
+# with SYNTH_<name>_BLACKBOXES takes the top modules of the builds named there as
+# black boxes, each with a timing model and an abstract written from that build's own
+# netlist. Units with interface ports cannot be boxed by the front end.
 SYNTH_ROWS ?= 2
-SYNTH_BUILDS ?= qload softmax wb
+SYNTH_BUILDS ?= score_row pv-row score pv qload fetch front sched walk append tracker
 SYNTH_top_TOP := bza_top
 SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
+SYNTH_top-boxed_TOP := bza_top
+SYNTH_top-boxed_PARAMS = ROWS $(SYNTH_ROWS)
+SYNTH_top-boxed_BLACKBOXES := pv-row score_row
 SYNTH_qload_TOP := bza_qload
 SYNTH_softmax_TOP := bza_softmax
 SYNTH_wb_TOP := bza_wb
@@ -199,16 +202,14 @@ SYNTH_score_rows4_PARAMS := ROWS 4
 SYNTH_score_rows16_TOP := bza_score
 SYNTH_score_rows16_PARAMS := ROWS 16
 SYNTH_pv_TOP := bza_pv
-SYNTH_pv_LOOP := *u_lanes/u_lanes/*_q*
-# the PV array at 32 rows takes hours, because the front end makes one module per
-# instance and ABC maps each lane group on its own, so one row and a two-row array
-# are built too
+SYNTH_pv_BLACKBOXES := pv-row
+SYNTH_score_BLACKBOXES := score_row
 SYNTH_pv-row_TOP := bza_pv_row
-SYNTH_pv-row_LOOP := $(SYNTH_pv_LOOP)
+SYNTH_pv-row_LOOP := *u_lanes/u_lanes/*_q*
 SYNTH_PV_ROWS ?= 2
 SYNTH_pv-rows_TOP := bza_pv
 SYNTH_pv-rows_PARAMS = ROWS $(SYNTH_PV_ROWS)
-SYNTH_pv-rows_LOOP := $(SYNTH_pv_LOOP)
+SYNTH_pv-rows_LOOP := $(SYNTH_pv-row_LOOP)
 SYNTH_fetch_TOP := bza_fetch
 SYNTH_front_TOP := bza_front
 SYNTH_sched_TOP := bza_sched
@@ -223,21 +224,51 @@ synth:
 	  $(MAKE) --no-print-directory synth-$$build || status=1; \
 	done; exit $$status
 
+# A boxed module is read as its port list only, because the front end otherwise puts
+# the generate parameters of its body on every box instance, which the hierarchy
+# check then refuses.
+synth_odb = $(BUILD)/synth/$(1)/results/asap7/$(1)/base/1_synth.odb
+synth_boxes = $(foreach box,$(SYNTH_$(1)_BLACKBOXES),$(BUILD)/synth/$(box)/box/box.$(2))
+synth_boxed_files = $(foreach box,$(SYNTH_$(1)_BLACKBOXES),$(filter %/$(SYNTH_$(box)_TOP).sv,$(SYNTH_FILES)))
+synth_files = $(filter-out $(call synth_boxed_files,$(1)),$(SYNTH_FILES)) \
+  $(addprefix $(BUILD)/synth/$(1)/stub/,$(notdir $(call synth_boxed_files,$(1))))
+SYNTH_MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+
 synth-%:
 	@command -v openroad >/dev/null || { echo "synth: openroad is not installed"; exit 1; }
 	@test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
-	@mkdir -p $(BUILD)/synth/$*
+	@for box in $(SYNTH_$*_BLACKBOXES); do \
+	  $(MAKE) --no-print-directory $(BUILD)/synth/$$box/box/box.lib || exit 1; \
+	done
+	@rm -rf $(BUILD)/synth/$*/box $(BUILD)/synth/$*/stub
+	@mkdir -p $(BUILD)/synth/$*/stub
+	@for file in $(call synth_boxed_files,$*); do \
+	  { sed -n '/^module /,/^);/p' $$file; echo endmodule; } > $(BUILD)/synth/$*/stub/$$(basename $$file); \
+	done
 	@echo "synth: $(SYNTH_$*_TOP) $(SYNTH_$*_PARAMS)"
 	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top_config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/synth/$* PROJECT_ROOT=$(CURDIR) \
 	  SYNTH_TOP=$(SYNTH_$*_TOP) SYNTH_NAME=$* SYNTH_PARAMS="$(SYNTH_$*_PARAMS)" \
-	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" synth \
+	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(call synth_files,$*))" \
+	  SYNTH_BOX_MODULES="$(foreach box,$(SYNTH_$*_BLACKBOXES),$(SYNTH_$(box)_TOP))" \
+	  SYNTH_BOX_LIBS="$(abspath $(call synth_boxes,$*,lib))" \
+	  SYNTH_BOX_LEFS="$(abspath $(call synth_boxes,$*,lef))" synth \
 	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
-	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
-	  ODB=$(BUILD)/synth/$*/results/asap7/$*/base/1_synth.odb SDC=syn/top.sdc LOOP_CELLS='$(SYNTH_$*_LOOP)' \
+	  MACRO_LIBS="$(SYNTH_MACRO_LIBS) $(call synth_boxes,$*,lib)" BOX_STATS="$(call synth_boxes,$*,stats)" \
+	  ODB=$(call synth_odb,$*) SDC=syn/top.sdc LOOP_CELLS='$(SYNTH_$*_LOOP)' \
 	  openroad -exit -no_init syn/synth_report.tcl > $(BUILD)/synth/$*/report.log 2>&1; \
 	  status=$$?; sed -n '/^unit /,$$p' $(BUILD)/synth/$*/report.log; exit $$status
+
+# timing model and abstract of a build's top, for the builds that box it. A build
+# that fails on negative slack still leaves its netlist, and the model takes it.
+$(BUILD)/synth/%/box/box.lib:
+	@test -f $(call synth_odb,$*) || $(MAKE) --no-print-directory synth-$* || test -f $(call synth_odb,$*)
+	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	  ODB=$(call synth_odb,$*) BOX_DIR=$(BUILD)/synth/$*/box \
+	  openroad -exit -no_init syn/box_model.tcl > $(BUILD)/synth/$*/box.log 2>&1 \
+	  || { tail -20 $(BUILD)/synth/$*/box.log; rm -f $@; exit 1; }
+	@grep "^box:" $(BUILD)/synth/$*/box.log
 
 # coverage: line and branch coverage of rtl/ and the test plan's cover points
 include dv/coverage/coverage.mk

@@ -10,6 +10,18 @@ read_sdc $::env(SDC)
 # rst_n is one unbuffered net until placement, so only data pins are timed here
 set_false_path -from [get_ports rst_n]
 
+# black boxes, with the figures of their own builds
+set box_names {}
+if {[info exists ::env(BOX_STATS)]} {
+  foreach file $::env(BOX_STATS) {
+    set stats [open $file]
+    lassign [gets $stats] name box_cells($name) box_area($name) box_macros($name)
+    close $stats
+    lappend box_names $name
+    set box_count($name) 0
+  }
+}
+
 # cells, area and macros per unit
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -21,6 +33,10 @@ foreach inst [$block getInsts] {
     set cells($unit) 0
     set area($unit) 0.0
     set macros($unit) 0
+  }
+  if {[$master getName] in $box_names} {
+    incr box_count([$master getName])
+    continue
   }
   incr cells($unit)
   set area($unit) [expr {$area($unit) + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
@@ -40,11 +56,39 @@ foreach unit [lsort [array names cells]] {
 }
 puts [format "%-24s %10d %14.1f %7d" total $total_cells $total_area $total_macros]
 
+# full size, with every box counted at the figures of its own build
+if {[llength $box_names] > 0} {
+  foreach name $box_names {
+    set count $box_count($name)
+    puts [format "%-24s %10d %14.1f %7d  (%d boxes)" $name [expr {$count * $box_cells($name)}] \
+      [expr {$count * $box_area($name)}] [expr {$count * $box_macros($name)}] $count]
+    if {$count == 0} {
+      puts "synth: no instance of the box $name"
+      exit 1
+    }
+    incr total_cells [expr {$count * $box_cells($name)}]
+    set total_area [expr {$total_area + $count * $box_area($name)}]
+    incr total_macros [expr {$count * $box_macros($name)}]
+  }
+  puts [format "%-24s %10d %14.1f %7d" "full size" $total_cells $total_area $total_macros]
+}
+
 # worst paths
 report_checks -path_delay max -format full -fields {fanout} -digits 1
 report_checks -path_delay max -format summary -digits 1 -group_path_count 10
 report_worst_slack -max -digits 1
 report_tns -digits 1
+
+# worst paths into and out of the boxes, through their timing models
+foreach name $box_names {
+  set boxes [get_cells -hierarchical -filter "ref_name == $name"]
+  puts "box $name: worst path to its inputs"
+  report_checks -path_delay max -to [get_pins -of_objects $boxes -filter "direction == input"] \
+    -format full -fields {fanout} -digits 1
+  puts "box $name: worst path from its outputs"
+  report_checks -path_delay max -through [get_pins -of_objects $boxes -filter "direction == output"] \
+    -format full -fields {fanout} -digits 1
+}
 
 # worst path of a register loop, for a build that names the loop's registers
 if {[info exists ::env(LOOP_CELLS)] && $::env(LOOP_CELLS) ne ""} {

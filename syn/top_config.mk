@@ -17,8 +17,9 @@ export ADDER_MAP_FILE :=
 # RAMs over 4096 bits are fakeregfile tiles behind the wrapper. The front end still
 # infers memories from the register arrays of the datapath, which become flops.
 export SYNTH_MEMORY_MAX_BITS = 1048576
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(SYNTH_BOX_LEFS)
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(SYNTH_BOX_LIBS)
+export SYNTH_BLACKBOXES = $(SYNTH_BOX_MODULES)
 
 export CORNER = WC
 export CORNERS = WC BC
