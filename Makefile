@@ -186,7 +186,7 @@ timing-%:
 # black boxes, each with a timing model and an abstract written from that build's own
 # netlist. Units with interface ports cannot be boxed by the front end.
 SYNTH_ROWS ?= 2
-SYNTH_BUILDS ?= score_row pv-row score pv qload fetch front sched walk append tracker
+SYNTH_BUILDS ?= score_row pv-row score pv qload wb fetch front sched walk append tracker top-boxed
 SYNTH_top_TOP := bza_top
 SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
 SYNTH_top-boxed_TOP := bza_top
@@ -226,9 +226,11 @@ synth:
 
 # A boxed module is read as its port list only, because the front end otherwise puts
 # the generate parameters of its body on every box instance, which the hierarchy
-# check then refuses.
+# check then refuses. The abstracts are named by module, because the flow takes the
+# LEF library name from the file name.
 synth_odb = $(BUILD)/synth/$(1)/results/asap7/$(1)/base/1_synth.odb
 synth_boxes = $(foreach box,$(SYNTH_$(1)_BLACKBOXES),$(BUILD)/synth/$(box)/box/box.$(2))
+synth_box_lefs = $(foreach box,$(SYNTH_$(1)_BLACKBOXES),$(BUILD)/synth/$(box)/box/$(SYNTH_$(box)_TOP).lef)
 synth_boxed_files = $(foreach box,$(SYNTH_$(1)_BLACKBOXES),$(filter %/$(SYNTH_$(box)_TOP).sv,$(SYNTH_FILES)))
 synth_files = $(filter-out $(call synth_boxed_files,$(1)),$(SYNTH_FILES)) \
   $(addprefix $(BUILD)/synth/$(1)/stub/,$(notdir $(call synth_boxed_files,$(1))))
@@ -240,10 +242,12 @@ synth-%:
 	@for box in $(SYNTH_$*_BLACKBOXES); do \
 	  $(MAKE) --no-print-directory $(BUILD)/synth/$$box/box/box.lib || exit 1; \
 	done
-	@rm -rf $(BUILD)/synth/$*/box $(BUILD)/synth/$*/stub
+	@rm -rf $(BUILD)/synth/$*/box
 	@mkdir -p $(BUILD)/synth/$*/stub
 	@for file in $(call synth_boxed_files,$*); do \
-	  { sed -n '/^module /,/^);/p' $$file; echo endmodule; } > $(BUILD)/synth/$*/stub/$$(basename $$file); \
+	  stub=$(BUILD)/synth/$*/stub/$$(basename $$file); \
+	  { sed -n '/^module /,/^);/p' $$file; echo endmodule; } > $$stub.new; \
+	  cmp -s $$stub.new $$stub && rm $$stub.new || mv $$stub.new $$stub; \
 	done
 	@echo "synth: $(SYNTH_$*_TOP) $(SYNTH_$*_PARAMS)"
 	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top_config.mk \
@@ -252,7 +256,7 @@ synth-%:
 	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(call synth_files,$*))" \
 	  SYNTH_BOX_MODULES="$(foreach box,$(SYNTH_$*_BLACKBOXES),$(SYNTH_$(box)_TOP))" \
 	  SYNTH_BOX_LIBS="$(abspath $(call synth_boxes,$*,lib))" \
-	  SYNTH_BOX_LEFS="$(abspath $(call synth_boxes,$*,lef))" synth \
+	  SYNTH_BOX_LEFS="$(abspath $(call synth_box_lefs,$*))" synth \
 	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  MACRO_LIBS="$(SYNTH_MACRO_LIBS) $(call synth_boxes,$*,lib)" BOX_STATS="$(call synth_boxes,$*,stats)" \

@@ -47,7 +47,7 @@ set height [expr {max(sqrt($area / 0.7), ([llength $pins] + 1) * $pitch)}]
 set height [expr {ceil($height / 0.27) * 0.27}]
 set width [expr {ceil($area / 0.7 / $height / 0.054) * 0.054}]
 
-set lef [open $dir/box.lef w]
+set lef [open $dir/$name.lef w]
 puts $lef "VERSION 5.7 ;\nBUSBITCHARS \"\[\]\" ;\nMACRO $name"
 puts $lef "  FOREIGN $name 0 0 ;\n  SYMMETRY X Y ;"
 puts $lef [format "  SIZE %.3f BY %.3f ;\n  CLASS BLOCK ;" $width $height]
