@@ -9,6 +9,7 @@ Berezina-ATTN
    scheduler
    compute
    append
+   synthesis
    ordering_model
    formal
    design_review

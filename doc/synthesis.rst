@@ -1,0 +1,160 @@
+Synthesis
+=========
+
+The block is synthesized with the stock OpenROAD flow for ASAP7, one build per
+module, and every netlist is timed before placement. The flow configuration in
+``syn/top_config.mk`` selects the slang front end, hierarchical synthesis, the ABC
+area script and RVT cells. RAM wrappers over 4,096 bits are built from 128 x 64
+fakeregfile macros, and every other register is a flop.
+
+Each build is a make target ``synth-<build>``, and ``make synth`` runs the builds
+listed in ``SYNTH_BUILDS``. A build fails when any data path has negative slack.
+
+Timing
+------
+
+OpenSTA reads the netlist with the slow-corner (SS) NLDM libraries and the
+constraints of ``syn/top.sdc``. The clock is ideal and there are no wires, because
+nothing is placed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Constraint
+     - Value
+   * - clock period
+     - 3.0 ns
+   * - input and output delay, maximum
+     - 0.6 ns
+   * - input and output delay, minimum
+     - 50 ps
+   * - ``rst_n``
+     - false path
+
+The reset is excluded because it is one unbuffered net until placement. Only setup
+is checked. The report (``syn/synth_report.tcl``) gives the cells, area and macros
+of each top-level instance, the worst path, the ten worst endpoints, the worst and
+total negative slack, and the failing endpoints of each instance.
+
+Row boxes
+---------
+
+The front end makes one module per instance, so a flat array of 32 rows is mapped
+as 32 separate modules. Yosys took 16 minutes for one PV row in ``make
+synth-pv-row``, so the flat PV array would take about eight hours, and the flat top
+at two rows was stopped by the kernel for lack of memory (see Not synthesized). The
+two arrays are therefore built in two steps. Each row module is synthesized whole
+on its own, and the array is then synthesized at 32 rows with the row module as a
+black box.
+
+A build names its boxes in ``SYNTH_<build>_BLACKBOXES`` by the builds that made
+them. From the netlist of such a build, ``syn/box_model.tcl`` writes a timing model
+with the OpenSTA command ``write_timing_model`` and an abstract LEF view. The model
+is taken at the slow corner with the same clock, with ``rst_n`` excluded and no
+source latency, so it holds the setup time of every input, the clock-to-output
+delay of every output and the input pin capacitances. The abstract only gives the
+netlist a master to link against. Its area is the cell area at 70% utilization and
+its pins are placed on M4 along one edge, so it is not fit for placement.
+
+The boxed module is read as its port list only. The front end otherwise puts the
+generate parameters of the row body on each box instance, and the hierarchy check
+then rejects them. Units with interface ports (``bza_softmax``, ``bza_wb`` and the
+other units of the top level) cannot be boxed, because the front end does not
+support interface ports on a black box.
+
+Paths inside a row are timed by the row build. Paths from the array into a row and
+from a row back into the array are timed by the array build through the model,
+with the load of all 32 rows on every shared net. Nets are not buffered before
+placement, so the fan-out of the array's registers to 32 rows is timed unbuffered.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 8 10 28
+
+   * - Build
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Worst slack
+     - Target
+   * - PV row ``bza_pv_row``
+     - 694,433
+     - 76,064.6
+     - 0
+     - +1.35 ns
+     - ``make synth-pv-row``
+   * - score row ``bza_score_row``
+     - 177,226
+     - 21,046.1
+     - 0
+     - +1.34 ns
+     - ``make synth-score_row``
+   * - score array ``bza_score``, 32 rows, rows boxed
+     - 11,082 + 32 x 177,226 = 5,682,314
+     - 675,124.3
+     - 0
+     - +1.68 ns
+     - ``make synth-score``
+   * - PV array ``bza_pv``, 32 rows, rows boxed
+     - 84,704 + 32 x 694,433 = 22,306,560
+     - 2,443,129.4
+     - 0
+     - +1.51 ns
+     - ``make synth-pv``
+
+The full-size counts add 32 times the row build to the cells of the array itself.
+Synthesis does not optimize across a box boundary, so a flat build of the same
+array can differ slightly.
+
+.. list-table:: Worst paths of the boxed arrays
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Build
+     - Within the array
+     - Into a row
+     - Out of a row
+   * - ``synth-score``
+     - +1.68 ns, a partial product of the page factor (``u_factor``) to
+       ``factor_exp_q``
+     - +1.95 ns, ``query.wr_valid`` through the row select to ``wr_select``
+     - +2.30 ns, ``score`` to the output port
+   * - ``synth-pv``
+     - not worse than the path into a row, which is the worst of the build
+     - +1.51 ns, ``value_q0`` through the E4M3 decode to ``v_exp_q0`` of every
+       row, one unbuffered net with a fan-out of 33
+     - +2.51 ns, ``read_acc`` through the row OR to ``drain.rd_acc``
+
+In the PV path into a row, 1.02 ns of the period is the setup time that the model
+gives the ``v_exp_q0`` pin, which is the delay inside the row from that pin to its
+first register.
+
+Top level
+---------
+
+``make synth-top-boxed`` synthesizes ``bza_top`` at ``SYNTH_ROWS`` rows (2 by
+default) with the PV and score rows boxed, from the same row builds. At 2 rows it
+has 1,747,746 cells and 251,858.0 um\ :sup:`2` outside the boxes, with 120 macros,
+and 3,491,064 cells and 446,079.3 um\ :sup:`2` with the four rows counted. The
+write-back unit (782,960 cells) and the append path (383,100 cells) are the largest
+units, and neither depends much on the row count. The worst path has +0.70 ns of
+slack and lies in the append path, from ``check_data`` of the read stage to
+``max_group``. Paths into the boxes have at least +1.77 ns and paths out of them
+at least +2.30 ns.
+
+Not synthesized
+---------------
+
+* ``bza_top`` at 32 rows has not been run. Its front end would elaborate the PV
+  array at 32 rows, which alone took 41 minutes in ``make synth-pv``, and it would
+  map the softmax and the write-back unit whole, because their interface ports
+  cannot be boxed.
+* The flat top at 2 rows (``make synth-top``) was killed by the kernel for lack of
+  memory after 48 minutes, at 7.6 GB, while ABC mapped the lane groups of the first
+  PV row and other builds shared the machine.
+* The PV and score arrays have not been synthesized flat at 32 rows.
+* Hold is not checked, only one corner is modelled, and no layout has been run.

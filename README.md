@@ -94,16 +94,29 @@ The rates count the KV tokens read from memory. Each perf test prints the read-p
 account of `doc/microarchitecture.rst` (Performance).
 
 Synthesis uses the stock OpenROAD flow for ASAP7 (Yosys with slang, RVT cells)
-and times the netlist before placement at the slow corner, 3.0 ns clock, on data
-pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. Each build
-is one target of `make synth`, which prints the same figures per instance. No path
-of these builds has negative slack.
+and times each netlist before placement at the slow corner, 3.0 ns clock, on data
+pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV and
+score arrays and the top are built with their rows as black boxes that carry a
+timing model of the row's own build, so paths into and out of the rows are timed,
+and their full-size counts add the row build once per row (`doc/synthesis.rst`).
+Every build below is one target of `make synth`, and none of them has a path with
+negative slack. The top has not been synthesized at 32 rows (see Known issues).
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
-| query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth` (`synth-qload`) |
-| online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth` (`synth-softmax`) |
-| write-back `bza_wb`, 32 rows | 786,528 | 96,820 | 0 | +1.42 ns | `make synth` (`synth-wb`) |
+| PV row `bza_pv_row` | 694,433 | 76,065 | 0 | +1.35 ns | `make synth-pv-row` |
+| score row `bza_score_row` | 177,226 | 21,046 | 0 | +1.34 ns | `make synth-score_row` |
+| PV array `bza_pv`, 32 rows, rows boxed | 84,704 + 32 rows = 22,306,560 | 2,443,129 | 0 | +1.51 ns | `make synth-pv` |
+| score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
+| query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
+| write-back `bza_wb`, 32 rows | 785,546 | 96,917 | 0 | +1.45 ns | `make synth-wb` |
+| fetch `bza_fetch` | 144,820 | 46,331 | 96 | +1.24 ns | `make synth-fetch` |
+| front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
+| scheduler `bza_sched` | 60,938 | 7,756 | 0 | +1.44 ns | `make synth-sched` |
+| walker `bza_walker` | 54,759 | 9,686 | 8 | +1.33 ns | `make synth-walk` |
+| append path `bza_append` | 384,437 | 50,254 | 8 | +0.64 ns | `make synth-append` |
+| write tracker `bza_tracker` | 94,536 | 10,336 | 0 | +1.37 ns | `make synth-tracker` |
+| top `bza_top`, 2 rows, rows boxed | 1,747,746 + 2 PV and 2 score rows = 3,491,064 | 446,079 | 120 | +0.70 ns | `make synth-top-boxed` |
 
 ## Layout
 
@@ -141,7 +154,7 @@ is missing and runs it.
 | `make soak` | randomized workloads over the seeds of `dv/tests/cases/soak.list` on both builds (outside CI) |
 | `make perf` | throughput runs (outside CI) |
 | `make model` | Murphi models of the append ordering (needs rumur, outside CI) |
-| `make synth` | synthesis of the query loader, softmax and write-back at 32 rows, with cells, area and macros per instance and slow-corner timing before placement; fails on negative slack (outside CI). `make synth-top SYNTH_ROWS=2` takes the top. |
+| `make synth` | synthesis of the builds in the synthesis table, with cells, area and macros per instance and slow-corner timing before placement; fails on negative slack (outside CI). `make synth-<build>` runs one build. |
 | `make timing-lane`, `timing-softmax`, `timing-score` | unit synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 
 `make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
@@ -177,13 +190,14 @@ passes, so the verdicts are those of a proof run after the test.
   with four query tokens, query and drain credits and reorder slots take most idle
   cycles. `doc/microarchitecture.rst` (Performance) gives the account of each run.
   The perf tests are in `dv/tests/cases/known_issues.list`.
-- The whole design has not been synthesized. `make synth-top` at 2 rows was stopped
-  after 78 minutes, while ABC mapped the flat 256-lane accumulator module of the PV
-  array and Yosys and ABC held 20 GB, and the top at 32 rows and the score array on
-  its own at 32 rows did not leave the front end in 20 and 33 minutes. The score
-  array, the PV array (its control fan-out to 4,096 lanes and the drain read mux),
-  the fetch path, walker, front, scheduler and append unit therefore have no
-  synthesis figures. No layout has been run.
+- The top has not been synthesized at 32 rows. Its front end would elaborate the PV
+  array at 32 rows, which alone took 41 minutes in `make synth-pv`, and it would map
+  the softmax and write-back whole, because units with interface ports cannot be
+  boxed. The flat top at 2 rows (`make synth-top`) was killed by the kernel for
+  lack of memory after 48 minutes, at 7.6 GB, while ABC mapped the first PV row.
+  The PV and score arrays are timed at 32 rows only through row models, not flat.
+  The softmax at 32 rows was not rerun with the current RTL. Only setup is checked
+  before placement, and no layout has been run.
 - `make coverage` is not part of `make ci`, because on its own it took 25 minutes
   with at most two processes at a time on the shared 8-core machine.
 - Progress (an entry of the write tracker or a reorder slot is freed in bounded
