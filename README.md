@@ -198,8 +198,10 @@ passes, so the verdicts are those of a proof run after the test.
   boxed. The flat top at 2 rows (`make synth-top`) was killed by the kernel for
   lack of memory after 48 minutes, at 7.6 GB, while ABC mapped the first PV row.
   The PV and score arrays are timed at 32 rows only through row models, not flat.
-  The softmax at 32 rows was not rerun with the current RTL. Only setup is checked
-  before placement, and no layout has been run.
+  The softmax at 32 rows was not rerun with the current RTL, and `make synth-pv`
+  and `make synth-top-boxed` were run before `drain_valid_q` of `bza_pv` gave the
+  free priority over the load. Only setup is checked before placement, and no
+  layout has been run.
 - `make coverage` is not part of `make ci`, because on its own it took 25 minutes
   with at most two processes at a time on the shared 8-core machine.
 - Progress of the write tracker and the reorder buffer is proved only under an
