@@ -195,7 +195,7 @@ timing-%:
 # black boxes, each with a timing model and an abstract written from that build's own
 # netlist. Units with interface ports cannot be boxed by the front end.
 SYNTH_ROWS ?= 2
-SYNTH_BUILDS ?= score_row pv-row score pv qload wb fetch front sched walk append tracker top-boxed
+SYNTH_BUILDS ?= score_row pv-row score pv qload softmax wb fetch front sched walk append tracker top-boxed
 SYNTH_top_TOP := bza_top
 SYNTH_top_PARAMS = ROWS $(SYNTH_ROWS)
 SYNTH_top-boxed_TOP := bza_top

@@ -146,6 +146,11 @@ slack and lies in the append path, from ``check_data`` of the read stage to
 ``max_group``. Paths into the boxes have at least +1.77 ns and paths out of them
 at least +2.30 ns.
 
+The unit builds at 32 rows (the two arrays with their rows counted, the query
+loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
+tracker) add up to 31,024,418 cells, 3,521,169 um\ :sup:`2` and 128 macros. Only the
+top-level write arbiter (2,197 cells in the 2-row top) is left out of that sum.
+
 Not synthesized
 ---------------
 

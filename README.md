@@ -110,6 +110,7 @@ negative slack. The top has not been synthesized at 32 rows (see Known issues).
 | PV array `bza_pv`, 32 rows, rows boxed | 84,704 + 32 rows = 22,306,560 | 2,443,129 | 0 | +1.51 ns | `make synth-pv` |
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
+| online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
 | write-back `bza_wb`, 32 rows | 785,546 | 96,917 | 0 | +1.45 ns | `make synth-wb` |
 | fetch `bza_fetch` | 144,820 | 46,331 | 96 | +1.24 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
@@ -118,6 +119,7 @@ negative slack. The top has not been synthesized at 32 rows (see Known issues).
 | append path `bza_append` | 384,437 | 50,254 | 8 | +0.64 ns | `make synth-append` |
 | write tracker `bza_tracker` | 94,536 | 10,336 | 0 | +1.37 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,747,746 + 2 PV and 2 score rows = 3,491,064 | 446,079 | 120 | +0.70 ns | `make synth-top-boxed` |
+| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,024,418 | 3,521,169 | 128 | | sum of the unit rows above |
 
 ## Layout
 
@@ -198,10 +200,9 @@ passes, so the verdicts are those of a proof run after the test.
   boxed. The flat top at 2 rows (`make synth-top`) was killed by the kernel for
   lack of memory after 48 minutes, at 7.6 GB, while ABC mapped the first PV row.
   The PV and score arrays are timed at 32 rows only through row models, not flat.
-  The softmax at 32 rows was not rerun with the current RTL, and `make synth-pv`
-  and `make synth-top-boxed` were run before `drain_valid_q` of `bza_pv` gave the
-  free priority over the load. Only setup is checked before placement, and no
-  layout has been run.
+  `make synth-pv` and `make synth-top-boxed` were run before `drain_valid_q` of
+  `bza_pv` gave the free priority over the load. Only setup is checked before
+  placement, and no layout has been run.
 - `make coverage` is not part of `make ci`, because on its own it took 25 minutes
   with at most two processes at a time on the shared 8-core machine.
 - Progress of the write tracker and the reorder buffer is proved only under an
