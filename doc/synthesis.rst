@@ -43,7 +43,7 @@ Row boxes
 The front end makes one module per instance, so a flat array of 32 rows is mapped
 as 32 separate modules. Yosys took 16 minutes for one PV row in ``make
 synth-pv-row``, so the flat PV array would take about eight hours, and the flat top
-at two rows was stopped by the kernel for lack of memory (see Not synthesized). The
+at two rows took 95 minutes and could not be timed (see Not synthesized). The
 two arrays are therefore built in two steps. Each row module is synthesized whole
 on its own, and the array is then synthesized at 32 rows with the row module as a
 black box.
@@ -158,8 +158,11 @@ Not synthesized
   array at 32 rows, which alone took 41 minutes in ``make synth-pv``, and it would
   map the softmax and the write-back unit whole, because their interface ports
   cannot be boxed.
-* The flat top at 2 rows (``make synth-top``) was killed by the kernel for lack of
-  memory after 48 minutes, at 7.6 GB, while ABC mapped the lane groups of the first
-  PV row and other builds shared the machine.
+* The flat top at 2 rows (``make synth-top SYNTH_ROWS=2``) was synthesized in 95
+  minutes at 7.7 GB, with 3,468,407 cells, 443,665.5 um\ :sup:`2` and 120 macros,
+  which is 0.65% fewer cells than the boxed top at 2 rows with its rows counted.
+  Its timing report stopped with an out-of-memory error, so it has no timing. An
+  earlier run was killed by the kernel for lack of memory after 48 minutes, while
+  other builds shared the machine.
 * The PV and score arrays have not been synthesized flat at 32 rows.
 * Hold is not checked, only one corner is modelled, and no layout has been run.
