@@ -522,10 +522,12 @@ the unit constraints (no IO delay) and without the area script. Its worst path r
 in stage 2, from ``group_q1`` through the row maximum and an alignment distance to
 ``shift_q2``, and arrives after 1.60 ns, a slack of +1.38 ns.
 
-The array at 32 rows (``make synth-score``, an estimated 5.7 million cells)
-has no result. Yosys took about 200 s of CPU time and 1.2 GB for one row, and the
-runs at 16 and 32 rows were stopped before synthesis finished, so the 32-row array
-has not been timed.
+The flat array at 32 rows was not synthesized, because the runs at 16 and 32 rows
+did not finish. ``make synth-score`` builds the array at 32 rows with each row as a
+black box that carries the timing model of ``make synth-score_row``. It has 11,082
+cells outside the rows, 5,682,314 with the rows counted, and a worst slack of
++1.68 ns, so the fan-out of ``k_data`` and of the factor to 32 rows meets timing
+before placement (see :doc:`synthesis`).
 
 PV array
 ~~~~~~~~
@@ -564,8 +566,12 @@ lane.
 The accumulator loop arrives at 1.18 ns. No endpoint has negative slack. The
 synthesis step took 1,833 s of CPU time with a peak of 3.5 GB. ABC maps every lane
 group, its accumulator lanes and its adder as modules of their own, so this work
-grows with the row count, and the array has not been synthesized at 32 rows. ``make
-synth-pv-row`` builds one ``bza_pv_row`` alone. It was not run for these figures.
+grows with the row count, and the flat array has not been synthesized at 32 rows.
+``make synth-pv-row`` builds one ``bza_pv_row`` alone (694,433 cells, +1.35 ns), and
+``make synth-pv`` the array at 32 rows with each row as a black box that carries the
+row's timing model. That build has 84,704 cells outside the rows and a worst slack
+of +1.51 ns, on the net from the V register through the E4M3 decode to every row's
+``v_exp_q0`` (see :doc:`synthesis`).
 
 Assertions
 ----------
