@@ -405,7 +405,8 @@ which its ring entry may be rewritten. A doorbell write with
 ``(DESC_PROD - DESC_CONS) mod 2^16`` above the ring size is ignored and sets
 ``IRQ_STATUS.RING_ERROR``. A descriptor is fetched only while the job table has a
 free entry for it. Several descriptors may be fetched in one burst and ahead of
-need.
+need. An error response on one beat of such a burst fails only the descriptor of
+that beat, and the other descriptors of the burst are processed normally.
 
 Completion ring
 ~~~~~~~~~~~~~~~
