@@ -82,6 +82,7 @@ module bza_meta_hub
   logic [BEAT_IDX_W-1:0] slot_count_q[NUM_PORTS][META_SLOTS];
   logic [META_SLOT_W-1:0] beat_slot[NUM_PORTS];
   logic [AXI_DATA_W-1:0] buf_data[NUM_PORTS];
+  logic [NUM_PORTS-1:0] buf_err;
 
   // response order and read-out
   logic [NUM_META_REQ-1:0] order_push;
@@ -274,6 +275,21 @@ module bza_meta_hub
         .rd_data(buf_data[p])
     );
 
+    // Each descriptor is one beat of its burst, so the descriptor reader gets the error of
+    // its own beat and not the error of the whole slot.
+    bza_ram_1r1w #(
+        .DEPTH(META_BUF_DEPTH),
+        .WIDTH(1)
+    ) u_buf_err (
+        .clk(clk),
+        .wr_en(beat_valid[p]),
+        .wr_addr({beat_slot[p], slot_count_q[p][beat_slot[p]]}),
+        .wr_data(beat[p].err),
+        .rd_en(grant_any[p]),
+        .rd_addr({order_head[grant_req[p]].slot, rd_beat_q[grant_req[p]]}),
+        .rd_data(buf_err[p])
+    );
+
     assign free_valid[p] = grant_any[p] && head_final[grant_req[p]];
     assign free_slot_idx[p] = order_head[grant_req[p]].slot;
 
@@ -399,7 +415,11 @@ module bza_meta_hub
     // the data of a dropped beat is left as it is
     assign rsp_in[r].data = buf_data[inflight_port_q[r]];
     assign rsp_in[r].last = drop_beat[r] ? drop_final[r] : inflight_last_q[r];
-    assign rsp_in[r].err  = drop_beat[r] || inflight_err_q[r];
+    if (r == META_REQ_DESC) begin : g_beat_err
+      assign rsp_in[r].err = drop_beat[r] || buf_err[inflight_port_q[r]];
+    end else begin : g_slot_err
+      assign rsp_in[r].err = drop_beat[r] || inflight_err_q[r];
+    end
 
     bza_fetch_fifo #(
         .WIDTH($bits(meta_rsp_t)),
