@@ -102,7 +102,6 @@ module bza_meta_hub
   logic [NUM_META_REQ-1:0] inflight_q;
   logic [PORT_W-1:0] inflight_port_q[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] inflight_last_q;
-  logic [NUM_META_REQ-1:0] inflight_err_q;
   meta_rsp_t rsp_in[NUM_META_REQ];
   meta_rsp_t rsp_head[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] rsp_empty;
@@ -408,7 +407,6 @@ module bza_meta_hub
       if (granted[r]) begin
         inflight_port_q[r] <= order_head[r].port;
         inflight_last_q[r] <= head_final[r] && order_head[r].last;
-        inflight_err_q[r]  <= slot_err_q[order_head[r].port][order_head[r].slot];
       end
     end
 
@@ -418,7 +416,15 @@ module bza_meta_hub
     if (r == META_REQ_DESC) begin : g_beat_err
       assign rsp_in[r].err = drop_beat[r] || buf_err[inflight_port_q[r]];
     end else begin : g_slot_err
-      assign rsp_in[r].err = drop_beat[r] || inflight_err_q[r];
+      logic inflight_err_q;
+
+      always_ff @(posedge clk) begin
+        if (granted[r]) begin
+          inflight_err_q <= slot_err_q[order_head[r].port][order_head[r].slot];
+        end
+      end
+
+      assign rsp_in[r].err = drop_beat[r] || inflight_err_q;
     end
 
     bza_fetch_fifo #(
