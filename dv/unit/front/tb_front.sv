@@ -281,7 +281,7 @@ module tb_front;
   typedef struct {
     longint unsigned addr;
     int beats;
-    bit err;
+    bit [7:0] err;
     longint unsigned due;
   } hub_burst_t;
 
@@ -322,12 +322,12 @@ module tb_front;
     int beats;
     int size;
     int slot;
-    bit burst_err;
+    bit [7:0] beat_err;
     addr = desc_rd.req_addr;
     beats = int'(desc_rd.req_beats_m1) + 1;
     size = ring_entries(sw.desc_size);
     slot = fetch_next % size;
-    burst_err = 1'b0;
+    beat_err = '0;
     fetch_requests++;
     check(addr == sw.desc_base + 64'(64 * slot), $sformatf(
           "descriptor burst at 0x%0h starts at ring entry %0d", addr, slot));
@@ -338,20 +338,18 @@ module tb_front;
     check(!desc_rd.req_narrow && !desc_rd.req_check, "descriptor reads are wide and unchecked");
     check(fetch_next + beats - records_acked <= TABLE_ENTRIES,
           "descriptors are fetched only into free job table entries");
-    for (int b = 0; b < beats; b++) begin
-      if (hub_err_line.exists((addr >> 6) + 64'(b))) begin
-        burst_err = 1'b1;
-      end
-    end
     plan[fetch_next].burst_head = 1'b1;
     plan[fetch_next].burst_job  = int'(desc_rd.req_job);
-    if (burst_err) begin
-      for (int b = 0; b < beats; b++) begin
+
+    // an error beat fails its own descriptor only
+    for (int b = 0; b < beats; b++) begin
+      if (hub_err_line.exists((addr >> 6) + 64'(b))) begin
+        beat_err[b] = 1'b1;
         plan[fetch_next+b].read_error = 1'b1;
         plan[fetch_next+b].status = ST_READ_ERROR;
       end
     end
-    hub_q.push_back('{addr, beats, burst_err, cycle + 64'(between(hub_latency_min, hub_latency_max))
+    hub_q.push_back('{addr, beats, beat_err, cycle + 64'(between(hub_latency_min, hub_latency_max))
                     });
     fetch_next += beats;
   endfunction
@@ -382,7 +380,7 @@ module tb_front;
             desc_rd.rsp_data <= desc_mem.exists(
                 (hub_q[0].addr >> 6) + 64'(hub_beat)
             ) ? desc_mem[(hub_q[0].addr>>6)+64'(hub_beat)] : '0;
-            desc_rd.rsp_err <= hub_q[0].err;
+            desc_rd.rsp_err <= hub_q[0].err[hub_beat];
             desc_rd.rsp_last <= hub_beat == hub_q[0].beats - 1;
           end else begin
             desc_rd.rsp_valid <= 1'b0;
@@ -1252,6 +1250,7 @@ module tb_front;
     test_aborts();
     test_desc_errors();
     test_read_error();
+    test_read_error_mid_burst();
     test_err_sources();
     test_ring_reset_enable();
     test_seq_and_counters();

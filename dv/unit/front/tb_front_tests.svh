@@ -913,7 +913,7 @@ task automatic test_read_error();
   for (int n = 0; n < 6; n++) begin
     if (plan[n].read_error && first_error < 0) first_error = n;
   end
-  check(first_error >= 0 && plan[2].read_error, "the failing descriptor read is reported");
+  check(first_error == 2, "only the failing descriptor read is reported");
   expect_error_log(ST_READ_ERROR, first_error, sw.desc_base + 64'(64 * first_error),
                    "descriptor read error logged with its address");
 
@@ -924,6 +924,30 @@ task automatic test_read_error();
   end
   pump();
   check_counters("descriptor read error");
+endtask
+
+task automatic test_read_error_mid_burst();
+  int first;
+  $display("tb_front: descriptor read error in the middle of a burst");
+  start(default_cfg());
+  reg_write(A_ERR_CLEAR, 32'h0);
+  hub_ready_pct = 100;
+  first = post(plain(random_desc()));
+  hub_err_line[(sw.desc_base>>6)+64'((first+1)%ring_entries(sw.desc_size))] = 1'b1;
+  void'(post(plain(random_desc())));
+  void'(post(plain(random_desc())));
+  doorbell();
+  pump();
+  check(plan[first].burst_head && !plan[first+1].burst_head && !plan[first+2].burst_head,
+        "the three descriptors are fetched in one burst");
+  check(!plan[first].read_error && plan[first+1].read_error && !plan[first+2].read_error,
+        "only the middle descriptor of the burst fails");
+  expect_error_log(ST_READ_ERROR, first + 1,
+                   sw.desc_base + 64'(64 * ((first + 1) % ring_entries(sw.desc_size))),
+                   "middle descriptor read error logged with its address");
+  hub_err_line.delete();
+  hub_ready_pct = 80;
+  check_counters("descriptor read error in a burst");
 endtask
 
 task automatic test_err_sources();
