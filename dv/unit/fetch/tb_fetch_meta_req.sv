@@ -86,7 +86,9 @@ module tb_fetch_meta_req
     for (int i = 0; i < int'(beats); i++) begin
       e.data = req_narrow_q ? mem_line(req_addr_q) : mem_line(req_addr_q + ADDR_W'(64 * i));
       e.last = i == int'(beats) - 1;
-      e.err = inject;
+      // the descriptor reader sees the error on the failing beats only, the others on every beat
+      e.err = inject && (INDEX != META_REQ_DESC || i == err_beat[req_addr_q] ||
+          (err_resp[req_addr_q] == RESP_DECERR && i > err_beat[req_addr_q]));
       e.may_drop = 1'b0;
       expected.push_back(e);
     end
