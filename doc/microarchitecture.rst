@@ -201,7 +201,10 @@ unit. A request names a byte address, a beat count of 1 to 32 (or one narrow
 8-byte beat), the job, and whether the write tracker must clear it. The hub
 reserves response space before it issues, spreads bursts over the four ports and
 returns each requester's beats in its own request order, with ``rsp_err`` set on
-every beat of a burst that returned SLVERR or DECERR. A narrow response carries the
+every beat of a burst that returned SLVERR or DECERR. The descriptor reader
+(requester 0) is the exception. Each of its beats is a descriptor of its own, so
+it gets ``rsp_err`` only on the beats that returned the error, from a one-bit
+error buffer kept beside the data buffer. A narrow response carries the
 8 bytes in their byte lanes of the 64-byte beat. A request waiting on the write
 tracker is held in the requester's own holding slot in the hub and never blocks
 another requester. A held request whose job has its ``job_kill`` bit set is never
