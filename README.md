@@ -168,13 +168,6 @@ passes, so the verdicts are those of a proof run after the test.
 
 ## Known issues
 
-- A read error on one descriptor fails its neighbours. When the beat of one
-  descriptor in a fetch burst of several returns SLVERR, every descriptor of that
-  burst ends with READ_ERROR and a record with tag 0, although their own beats
-  returned OKAY (`desc_read_error`, in `dv/tests/cases/known_issues.list`). The
-  specification gives READ_ERROR only to the descriptor whose read returned the
-  error. A descriptor fetched in a burst of its own is handled as specified
-  (`desc_read_error_alone`).
 - `soak_random` seed 16 fails on the ROWS=32 build (`make soak`, not in CI). With a
   descriptor ring of 4 entries, the block had written 3 completion records after
   355,000 cycles, with 10 jobs running and 6 queued. In the next 20,000 cycles it
