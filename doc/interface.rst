@@ -334,7 +334,8 @@ are cleared by writing 1. "WO" registers read as zero.
      - 0
      - the faulting address: the block-table entry (TABLE_FAULT), the scale
        (SCALE_FAULT, the pair address plus 4 when the V scale is the bad one),
-       the first address of the failing burst (READ_ERROR, WRITE_ERROR), else 0
+       the first address of the failing burst (READ_ERROR, WRITE_ERROR) or, for a
+       descriptor whose read failed, the descriptor's own address, else 0
    * - 0x110
      - ``ERR_CLEAR``
      - WO
