@@ -146,6 +146,17 @@ slack and lies in the append path, from ``check_data`` of the read stage to
 ``max_group``. Paths into the boxes have at least +1.77 ns and paths out of them
 at least +2.30 ns.
 
+``make synth-top SYNTH_ROWS=2`` synthesizes the same top flat, rows included. It
+took 95 minutes at a peak of 7.7 GB and has 3,468,407 cells, 443,665.5 um\ :sup:`2`
+and 120 macros, 0.65% fewer cells than the boxed top with its rows counted. Its worst
+path is the same append-path path, with +0.70 ns of slack, and no endpoint has
+negative slack. Its timing report needs more than 11 GB of address space (a run
+under that limit stopped with an out-of-memory error) and passed under a 17 GB
+limit. The flat top and ``make synth-top-boxed`` were run before ``drain_valid_q``
+of ``bza_pv`` gave the free priority over the load and before the descriptor reader
+of the metadata hub took the error of its own beat (a 1-bit buffer beside the hub's
+data buffer). Neither has been rerun since.
+
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
 tracker) add up to 31,024,418 cells, 3,521,169 um\ :sup:`2` and 128 macros. Only the
@@ -158,11 +169,5 @@ Not synthesized
   array at 32 rows, which alone took 41 minutes in ``make synth-pv``, and it would
   map the softmax and the write-back unit whole, because their interface ports
   cannot be boxed.
-* The flat top at 2 rows (``make synth-top SYNTH_ROWS=2``) was synthesized in 95
-  minutes at 7.7 GB, with 3,468,407 cells, 443,665.5 um\ :sup:`2` and 120 macros,
-  which is 0.65% fewer cells than the boxed top at 2 rows with its rows counted.
-  Its timing report stopped with an out-of-memory error, so it has no timing. An
-  earlier run was killed by the kernel for lack of memory after 48 minutes, while
-  other builds shared the machine.
 * The PV and score arrays have not been synthesized flat at 32 rows.
 * Hold is not checked, only one corner is modelled, and no layout has been run.

@@ -102,7 +102,8 @@ score arrays and the top are built with their rows as black boxes that carry a
 timing model of the row's own build, so paths into and out of the rows are timed,
 and their full-size counts add the row build once per row (`doc/synthesis.rst`).
 Every build below except the flat top is one target of `make synth`, and none of
-them has a path with negative slack. The top has not been synthesized at 32 rows (see Known issues).
+them has a path with negative slack. The top has not been synthesized at 32 rows
+(see Known issues).
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
@@ -120,7 +121,7 @@ them has a path with negative slack. The top has not been synthesized at 32 rows
 | append path `bza_append` | 384,437 | 50,254 | 8 | +0.64 ns | `make synth-append` |
 | write tracker `bza_tracker` | 94,536 | 10,336 | 0 | +1.37 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,747,746 + 2 PV and 2 score rows = 3,491,064 | 446,079 | 120 | +0.70 ns | `make synth-top-boxed` |
-| top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | not timed, the report ran out of memory | `make synth-top SYNTH_ROWS=2` |
+| top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
 | every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,024,418 | 3,521,169 | 128 | | sum of the unit rows above |
 
 ## Layout
@@ -222,13 +223,13 @@ the runs got only part of the cores they were given.
 - The top has not been synthesized at 32 rows. Its front end would elaborate the PV
   array at 32 rows, which alone took 41 minutes in `make synth-pv`, and it would map
   the softmax and write-back whole, because units with interface ports cannot be
-  boxed. The flat top at 2 rows (`make synth-top SYNTH_ROWS=2`) was synthesized in
-  95 minutes at 7.7 GB, but its timing report stopped with an out-of-memory error,
-  so it has cell figures and no timing. An earlier run of it was killed by the
-  kernel for lack of memory after 48 minutes.
-  The PV and score arrays are timed at 32 rows only through row models, not flat.
-  `make synth-pv` and `make synth-top-boxed` were run before `drain_valid_q` of
-  `bza_pv` gave the free priority over the load. Only setup is checked before
+  boxed. The largest top synthesized is at 2 rows, flat (`make synth-top
+  SYNTH_ROWS=2`, 95 minutes at 7.7 GB, and a timing report that needs more than
+  11 GB) and with its rows boxed (`make synth-top-boxed`). The PV and score arrays
+  are timed at 32 rows only through row models, not flat. `make synth-pv` and both
+  top builds were run before `drain_valid_q` of `bza_pv` gave the free priority over
+  the load, and the top builds also before the metadata hub kept a per-beat error
+  bit for descriptor reads; they have not been rerun. Only setup is checked before
   placement, and no layout has been run.
 - `make coverage` is not part of `make ci`, because on its own it took 19 minutes
   with at most three processes at a time on the shared 8-core machine.
