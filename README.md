@@ -191,9 +191,10 @@ passes, so the verdicts are those of a proof run after the test.
   starts a second combine of the same size (32 rows, 120 partitions) at about cycle
   473,000. The requirements give no figure for the combine rate, and the hold of
   every other job behind a long combine is a weakness of the block. The combiner's
-  window was left at 8 units, because a wider one takes reorder slots from KV reads
-  (see the sustained read rate below) and needs perf runs to judge. Seed 16 passes
-  on the ROWS=8 build, where a job has at most 8 rows.
+  window was left at 8 units, because a wider one holds more of the reorder slots
+  that KV, block-table and scale reads also use (see the sustained read rate below),
+  and its cost needs perf runs to judge. Seed 16 passes on the ROWS=8 build, where a
+  job has at most 8 rows.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens
   per cycle against 0.90 (0.758 with four query tokens). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
