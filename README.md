@@ -180,23 +180,23 @@ passes, so the verdicts are those of a proof run after the test.
   draw gives a descriptor ring of 4 entries, a read latency of 89 to 406 cycles and
   a job of 4 query tokens (32 rows) split into 120 partitions. Its combine starts at
   about cycle 159,200 and reads 32 times 120 units of 17 beats (65,280 beats). The
-  combiner keeps at most 8 units (136 beats) in flight, so it reads about 0.3 beats
-  per cycle. Each port was idle in 89% of the 20,000 cycles after the stop and had
-  one or two bursts outstanding at their end. A row is merged every 5,300 to 8,300
-  cycles, and the last row is merged at about cycle 377,100. The write-back retires
-  partitions in order, so its 8 partition slots fill behind the combining job, and
-  no job read KV data in the 20,000 cycles after the stop. The descriptor ring stays
-  full for 200,000 cycles and the test stops at cycle 355,728, before the last row.
-  With that limit raised to 6,000,000 cycles in a copy of the testbench, the run
-  goes on. By cycle 1,646,000 it had started 11 more combines, four of them with 120
-  partitions, and all but the last had ended. That run was stopped there for time,
-  so whether the whole seed passes with a higher limit is not known. The
-  requirements give no figure for the combine rate, and the hold of every other job
-  behind a long combine is a weakness of the block. The combiner's window was left
-  at 8 units, because a wider one holds more of the reorder slots that KV,
-  block-table and scale reads also use (see the sustained read rate below), and its
-  cost needs perf runs to judge. Seed 16 passes on the ROWS=8 build, where a job has
-  at most 8 rows.
+  descriptor ring stays full for 200,000 cycles, and the test stops at cycle
+  355,728, before the last row of this combine. The combiner keeps at most 8 units
+  (136 beats) in flight, so it reads about 0.3 beats per cycle. Each port was idle
+  in 89% of the 20,000 cycles after the stop and had one or two bursts outstanding
+  at their end. A row is merged every 5,300 to 8,300 cycles, and the last row at
+  about cycle 377,100. The write-back retires partitions in order, so its 8
+  partition slots fill behind the combining job, and no job read KV data in the
+  20,000 cycles after the stop. With the ring limit raised to 6,000,000 cycles in a copy
+  of the testbench, the run goes on. By cycle 1,646,000 it had started 11 more
+  combines, four of them with 120 partitions, and all but the last had ended. That
+  run was stopped there for time, so whether the whole seed passes with a higher
+  limit is not known. The requirements give no figure for the combine rate, and the
+  hold of every other job behind a long combine is a weakness of the block. The
+  combiner's window was left at 8 units, because a wider one holds more of the
+  reorder slots that KV, block-table and scale reads also use (see the sustained
+  read rate below), and its cost needs perf runs to judge. Seed 16 passes on the
+  ROWS=8 build, where a job has at most 8 rows.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens
   per cycle against 0.90 (0.758 with four query tokens). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
