@@ -187,8 +187,8 @@ passes, so the verdicts are those of a proof run after the test.
   at their end. A row is merged every 5,300 to 8,300 cycles, and the last row at
   about cycle 377,100. The write-back retires partitions in order, so its 8
   partition slots fill behind the combining job, and no job read KV data in the
-  20,000 cycles after the stop. With the ring limit raised to 6,000,000 cycles in a copy
-  of the testbench, the run goes on. By cycle 1,646,000 it had started 11 more
+  20,000 cycles after the stop. With the ring limit raised to 6,000,000 cycles in a
+  copy of the testbench, the run goes on. By cycle 1,646,000 it had started 11 more
   combines, four of them with 120 partitions, and all but the last had ended. That
   run was stopped there for time, so whether the whole seed passes with a higher
   limit is not known. The requirements give no figure for the combine rate, and the
