@@ -68,7 +68,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 93 of 94 pass; `desc_read_error` fails as a known issue | all | `make tb-test` |
+| top-level tests, CI list | 94 of 94 pass | all | `make test` |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
 | soak, 47 of the 80 lines of `dv/tests/cases/soak.list` | 46 of 47 pass; seed 16 on the ROWS=32 build fails | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
@@ -189,8 +189,11 @@ passes, so the verdicts are those of a proof run after the test.
 | 8 cores, other jobs on the machine at a load average of 15 to 32 | passed | 31 min 31 s | 62 min user, 7 min system |
 | 8 cores, other jobs at a load average of 6 to 30 | passed | 20 min 30 s | 63 min user, 7 min system |
 | two cores (`taskset -c 0,1`, `JOBS=2`), other jobs at a load average of 8 to 11, also on those cores | passed | 30 min 21 s | 52 min user, 7 min system |
+| 8 cores, no other jobs (load average 1.5 at the start) | passed | 9 min 6 s | not measured |
 
-The limit is 15 minutes on 8 cores. In the 8-core run the two top-level models
+The limit is 15 minutes on 8 cores, and the run without other jobs took 9 minutes 6
+seconds. It was made after the top-level models lost their waveform tracing, which
+was about a third of their C++. In the first 8-core run the two top-level models
 were built after 13 minutes. The unit models, unit tests and mutants then held most
 of the pool until 30 minutes, and the top-level tests that had not started by then
 ran in the last 2 minutes. Each of the two numerics tests took 8 minutes of wall
@@ -254,11 +257,16 @@ the runs got only part of the cores they were given.
   a bound is not proved, and the proved bounds on a full table are not tight.
 - The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
   RAM macro, because the token merge looks it up combinationally.
-- `make ci` has not been shown to meet its limit of 15 minutes on 8 cores. On the
-  shared machine, with other jobs at a load average of 15 to 32, `.ci/run` passed
-  in 31 minutes 31 seconds, and at 6 to 30 in 20 minutes 30 seconds. A two-core run at a load average of 8 to 11 passed in
-  30 minutes 21 seconds, so the wall time is set by the other jobs as much as by
-  the test command. No run has been made on an otherwise idle machine.
 - The partition combiner assumes that a started job's partitions reach it back to
   back, which the scheduler guarantees, and the write-back unit retires partitions
   in order, so a long combine delays later retirements.
+- The coverage figures and the soak runs (47 of the 80 lines of `soak.list`) were
+  taken before the last changes to the PV array and the metadata hub and have not
+  been repeated since.
+- The top-level harness polls the make job server for a slot every 20 ms and loses
+  to the sub-makes that wait on it, so in `make ci` most top-level tests start only
+  after the mutants have finished.
+- `bza_score_chk` checks the input-valid and swap copies of row 0 only.
+- `bza_softmax` built on its own does not elaborate below 32 rows, because its
+  interface ports keep the width of 32 rows. Reduced builds take
+  `bza_softmax_rows` as their top.
