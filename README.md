@@ -190,9 +190,10 @@ passes, so the verdicts are those of a proof run after the test.
 | 8 cores, other jobs at a load average of 6 to 30 | passed | 20 min 30 s | 63 min user, 7 min system |
 | two cores (`taskset -c 0,1`, `JOBS=2`), other jobs at a load average of 8 to 11, also on those cores | passed | 30 min 21 s | 52 min user, 7 min system |
 | 8 cores, no other jobs (load average 1.5 at the start) | passed | 9 min 6 s | not measured |
+| two cores (`taskset -c 0,1`, `JOBS=2`), no other jobs | passed | 29 min 51 s | not measured |
 
 The limit is 15 minutes on 8 cores, and the run without other jobs took 9 minutes 6
-seconds. It was made after the top-level models lost their waveform tracing, which
+seconds. It and the two-core run without other jobs were made after the top-level models lost their waveform tracing, which
 was about a third of their C++. In the first 8-core run the two top-level models
 were built after 13 minutes. The unit models, unit tests and mutants then held most
 of the pool until 30 minutes, and the top-level tests that had not started by then
