@@ -851,6 +851,14 @@ Each scaling by a power of two and each add follows IEEE 754, including gradual
 underflow (a scaling is exact unless its result is subnormal). For a job with one
 partition, M*, sum* and acc* are that partition's values.
 
+Scratch reads of a combine are metadata bursts (IDs 8 to 15), one burst of 17 beats
+per row of a partial, and take no more of a port's outstanding bursts than the
+metadata share of the bus rules. Under the memory model below, with no other job
+reading, a combine of 120 partitions of 32 rows reads at least 1.5 beats per cycle
+summed over the four ports. A combine holds back no other job: partitions of other
+jobs are computed, written and retired while it runs, and only the records of the
+combining job's own sequence wait for its record.
+
 Output and log-sum-exp
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -926,7 +934,8 @@ four read managers and the write manager:
 
 * each burst's first beat is returned after a latency drawn uniformly from 50 to
   167 cycles (150 to 500 ns at 333 MHz), counted from its address handshake;
-* bursts of different IDs return in any order and may interleave beat by beat;
+* bursts of different IDs return in any order, under one of two return policies
+  (below);
 * on each read port, ``rvalid`` is withheld with probability 0.1 in each cycle,
   independently;
 * ``arready``, ``awready``, ``wready`` are always high and ``bvalid`` follows the last
@@ -934,6 +943,24 @@ four read managers and the write manager:
 
 The read rate is the number of KV tokens read from memory divided by the cycles
 from the first doorbell write to the last completion record's write response.
+
+The requirements ask for returns out of order across IDs and do not say whether
+bursts of different IDs share the R channel beat by beat. Every throughput figure is
+therefore reported under both return policies.
+
+.. list-table:: Return policies
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Policy
+     - R channel of one port
+   * - interleaved
+     - In each cycle a beat is taken from any burst whose latency has expired, so
+       beats of different IDs interleave. The functional tests use this policy.
+   * - whole burst
+     - Once a burst's first beat has been returned, its remaining beats follow back
+       to back, apart from the stalls. Bursts of different IDs start in the order
+       in which their latencies expire, which is not the order of their addresses.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -957,6 +984,10 @@ from the first doorbell write to the last completion record's write response.
    * - a row maximum that moves mid-page
      - no fetch bubble: same cycle count as without the move
      - moving-maximum test
+   * - a 64-sequence decode batch while one job of 120 partitions and 32 rows
+       combines
+     - read rate within 10% of the same batch without that job
+     - long-combine test
 
 Both throughput workloads are also reported with n = 4. The 0.90 target equals the
 port supply that the R-channel stalls leave (4 x 0.9 x 64 bytes per cycle) before
