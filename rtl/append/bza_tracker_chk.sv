@@ -239,6 +239,86 @@ module bza_tracker_chk
   assert property (@(posedge clk) !rst_n || write_hold == expect_write_hold)
   else $error("tracker write hold differs from the order rule");
 
+  // Progress, as in the proof, with the bound taken from the run. The proof holds for every
+  // bound on the hold time, and here the bound is the longest hold seen so far, the least one
+  // that the run has kept.
+`ifndef FORMAL
+  localparam int unsigned AGE_W = 32;
+
+  logic [ENTRIES-1:0] held;
+  logic [JOB_W-1:0] held_job[ENTRIES];
+  logic [AGE_W-1:0] age[ENTRIES];
+  logic [AGE_W-1:0] longest;
+  logic [AGE_W-1:0] longest_now;
+  logic [AGE_W:0] full_run;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (!rst_n) begin
+        held[i] <= 1'b0;
+        age[i]  <= '0;
+      end else if (reserve && rsv_entry == TRACK_W'(i)) begin
+        held[i] <= 1'b1;
+        held_job[i] <= rsv_job;
+        age[i] <= '0;
+      end else begin
+        if ((free_valid && free_entry == TRACK_W'(i))
+            || (release_valid && held_job[i] == release_job)) begin
+          held[i] <= 1'b0;
+        end
+        if (held[i] && age[i] != '1) begin
+          age[i] <= age[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    longest_now = longest;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (held[i] && age[i] > longest_now) begin
+        longest_now = age[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      longest  <= '0;
+      full_run <= '0;
+    end else begin
+      longest <= longest_now;
+      if (rsv_ready) begin
+        full_run <= '0;
+      end else if (full_run != '1) begin
+        full_run <= full_run + 1'b1;
+      end
+    end
+  end
+
+  logic [ENTRIES-1:0] job_kept;
+  logic [ENTRIES-1:0] held_through;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      job_kept[i] = !held[i] || job_q[i] == held_job[i];
+      held_through[i] = !held[i] || (AGE_W + 1)'(age[i]) >= full_run;
+    end
+  end
+
+  a_held :
+  assert property (@(posedge clk) !rst_n || occupied_q == held && &job_kept)
+  else $error("tracker entries differ from those held by the append path");
+
+  a_held_through :
+  assert property (@(posedge clk) !rst_n || &held_through)
+  else $error("tracker full for longer than its oldest entry is held");
+
+  a_ready_in_time :
+  assert property (@(posedge clk) !rst_n || rsv_ready || full_run <= (AGE_W + 1)'(longest_now))
+  else $error("tracker not ready for longer than the longest hold");
+`endif
+
 endmodule
 
 bind bza_tracker bza_tracker_chk #(
