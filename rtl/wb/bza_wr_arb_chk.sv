@@ -13,6 +13,7 @@ module bza_wr_arb_chk
     input logic w_valid,
     input logic w_ready,
     input logic [AXI_DATA_W-1:0] w_data,
+    input logic [AXI_STRB_W-1:0] w_strb,
     input logic w_last,
     input logic b_valid,
     input logic b_ready,
@@ -22,7 +23,11 @@ module bza_wr_arb_chk
     input logic [AXI_ID_W-1:0] writer_id[N],
     input logic [AXI_ID_W-1:0] known_id[N],
     input logic [N-1:0] writer_aw_valid,
+    input logic [ADDR_W-1:0] writer_addr[N],
+    input logic [AXI_LEN_W-1:0] writer_len[N],
     input logic [N-1:0] writer_w_valid,
+    input logic [AXI_DATA_W-1:0] writer_w_data[N],
+    input logic [AXI_STRB_W-1:0] writer_w_strb[N],
     input logic [N-1:0] writer_w_ready,
     input logic [N-1:0] writer_w_last
 );
@@ -167,10 +172,115 @@ module bza_wr_arb_chk
     else $error("granted burst got no data from its writer");
 
     a_burst_granted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !writer_burst_done || granted != '0)
+    assert property (@(posedge clk) disable iff (!rst_n) !writer_burst_done || granted != '0)
     else $error("writer ended a burst that was not granted");
   end
+
+  // Only the append writer may withdraw an address that is not granted, and no writer changes
+  // one while it is offered.
+  for (genvar index = 0; index < N; index++) begin : g_offer
+    logic [AXI_ID_W + ADDR_W + AXI_LEN_W-1:0] offer;
+    logic [AXI_ID_W + ADDR_W + AXI_LEN_W-1:0] offer_q;
+
+    // The previous offer is kept by hand. Verilator does not build $stable of an unpacked
+    // array element, and takes $past of a signal in a generate loop from the first iteration.
+    assign offer = {writer_id[index], writer_addr[index], writer_len[index]};
+
+    always_ff @(posedge clk) begin
+      offer_q <= offer;
+    end
+
+    if (index == WRITER_APPEND) begin : g_may_withdraw
+      a_aw_offer_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          writer_aw_valid[index] && !aw_grant[index] |=> !writer_aw_valid[index] || offer == offer_q)
+      else $error("writer changed an address before its grant");
+    end else begin : g_holds
+      a_aw_offer_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          writer_aw_valid[index] && !aw_grant[index] |=> writer_aw_valid[index] && offer == offer_q)
+      else $error("writer withdrew or changed an address before its grant");
+    end
+
+    a_grant_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) aw_grant[index] |-> writer_aw_valid[index])
+    else $error("write arbiter granted a writer with no address");
+  end
+
+  // The address is taken from the writer in the cycle of its grant, into a free output.
+  logic [$clog2(N > 1 ? N : 2)-1:0] grant_index;
+  logic [AXI_ID_W-1:0] taken_id;
+  logic [ADDR_W-1:0] taken_addr;
+  logic [AXI_LEN_W-1:0] taken_len;
+
+  always_comb begin
+    grant_index = '0;
+    for (int index = 0; index < N; index++) begin
+      if (aw_grant[index]) begin
+        grant_index = $bits(grant_index)'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_grant != '0) begin
+      taken_id   <= writer_id[grant_index];
+      taken_addr <= writer_addr[grant_index];
+      taken_len  <= writer_len[grant_index];
+    end
+  end
+
+  a_grant_output_free :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_grant != '0 |-> !aw_valid || aw_ready)
+  else $error("write arbiter granted while its address output was held");
+
+  a_aw_from_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid |-> aw_id == taken_id && aw_addr == taken_addr && aw_len == taken_len)
+  else $error("write arbiter address differs from the one granted");
+
+  // W beats come from the writers in grant order, which is the AW order.
+  localparam int unsigned ORDER_COUNT_W = $clog2(BURSTS) + 1;
+
+  logic [$bits(grant_index)-1:0] order[BURSTS];
+  logic [$clog2(BURSTS)-1:0] order_wr;
+  logic [$clog2(BURSTS)-1:0] order_rd;
+  logic [ORDER_COUNT_W-1:0] order_count;
+  logic [$bits(grant_index)-1:0] owner;
+
+  assign owner = order[order_rd];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_wr <= '0;
+      order_rd <= '0;
+      order_count <= '0;
+    end else begin
+      if (aw_grant != '0) begin
+        order[order_wr] <= grant_index;
+        order_wr <= order_wr + 1'b1;
+      end
+      if (burst_done) begin
+        order_rd <= order_rd + 1'b1;
+      end
+      order_count <= order_count + ORDER_COUNT_W'(aw_grant != '0) - ORDER_COUNT_W'(burst_done);
+    end
+  end
+
+  a_w_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid |-> order_count != '0 && writer_w_valid[owner] && w_data == writer_w_data[owner]
+      && w_strb == writer_w_strb[owner] && w_last == writer_w_last[owner])
+  else $error("write arbiter data beat not from the writer of the oldest granted burst");
+
+  a_w_ready_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (writer_w_ready & ~(N'(1) << owner)) == '0 && (writer_w_ready == '0 || order_count != '0))
+  else $error("write arbiter offered wready to a writer out of grant order");
+
+  a_w_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && w_ready |-> writer_w_ready[owner])
+  else $error("write arbiter took a data beat that its writer did not see accepted");
 
 endmodule
 
@@ -187,6 +297,7 @@ bind bza_wr_arb bza_wr_arb_chk #(
     .w_valid(axi.wvalid),
     .w_ready(axi.wready),
     .w_data(axi.wdata),
+    .w_strb(axi.wstrb),
     .w_last(axi.wlast),
     .b_valid(axi.bvalid),
     .b_ready(axi.bready),
@@ -196,7 +307,11 @@ bind bza_wr_arb bza_wr_arb_chk #(
     .writer_id(aw_id),
     .known_id(id_of),
     .writer_aw_valid(aw_valid),
+    .writer_addr(aw_addr),
+    .writer_len(aw_len),
     .writer_w_valid(w_valid),
+    .writer_w_data(w_data),
+    .writer_w_strb(w_strb),
     .writer_w_ready(w_ready),
     .writer_w_last(w_last)
 );
