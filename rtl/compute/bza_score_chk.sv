@@ -9,9 +9,6 @@ module bza_score_chk
     input logic              in_first,
     input logic              swap_due,
     input logic              shadow_full,
-    input logic              row_in_valid,
-    input logic              row_swap_due,
-    input logic              row_shadow_full,
     input logic              wr_valid,
     input logic              commit,
     input logic              score_valid,
@@ -40,10 +37,15 @@ module bza_score_chk
   a_commit_free :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !shadow_full);
 
-  // row copies follow the originals
-  a_row_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      {row_in_valid, row_swap_due, row_shadow_full} == {in_valid, swap_due, shadow_full});
+  // Every row keeps its own copy of these registers. A bind cannot connect a port per row,
+  // so the copies are read through the bound module.
+  for (genvar r = 0; r < ROWS; r++) begin : g_row_copy
+    a_row_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        {bza_score.g_row[r].u_row.in_valid, bza_score.g_row[r].u_row.swap_due,
+         bza_score.g_row[r].u_row.shadow_full} == {in_valid, swap_due, shadow_full})
+    else $error("score row %0d copy differs from the original", r);
+  end
 
   // a partition's first token finds its own q set active
   a_first_has_query :
@@ -67,9 +69,6 @@ bind bza_score bza_score_chk #(
     .in_first       (in_tok.first),
     .swap_due       (swap_due),
     .shadow_full    (shadow_full),
-    .row_in_valid   (g_row[0].u_row.in_valid),
-    .row_swap_due   (g_row[0].u_row.swap_due),
-    .row_shadow_full(g_row[0].u_row.shadow_full),
     .wr_valid       (query.wr_valid),
     .commit         (query.commit),
     .score_valid    (score_out.valid),
