@@ -9,9 +9,13 @@ module bza_append_write_chk
     input logic [SLOT_W-1:0] head_slot,
     input logic aw_valid,
     input logic aw_ready,
+    input logic [AXI_ID_W-1:0] aw_id,
+    input logic [ADDR_W-1:0] aw_addr,
     input logic [AXI_LEN_W-1:0] aw_len,
     input logic w_valid,
     input logic w_ready,
+    input logic [AXI_DATA_W-1:0] w_data,
+    input logic [AXI_STRB_W-1:0] w_strb,
     input logic w_last,
     input logic b_valid,
     input logic b_ready,
@@ -69,15 +73,38 @@ module bza_append_write_chk
       w_valid && w_ready |-> w_last == (beats_left == (AXI_LEN_W + 1)'(1)))
   else $error("append wlast does not match awlen");
 
-  a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid)
-  else $error("append write data withdrawn");
+  // handshake payloads of the previous cycle
+  logic [AXI_ID_W + ADDR_W + AXI_LEN_W-1:0] aw_offer;
+  logic [AXI_ID_W + ADDR_W + AXI_LEN_W-1:0] aw_offer_q;
+  logic [AXI_DATA_W + AXI_STRB_W:0] w_beat;
+  logic [AXI_DATA_W + AXI_STRB_W:0] w_beat_q;
+  logic [SLOT_W-1:0] head_slot_q;
 
-  // an address is withdrawn only for a failed append, and a granted one keeps its data
+  assign aw_offer = {aw_id, aw_addr, aw_len};
+  assign w_beat   = {w_data, w_strb, w_last};
+
+  always_ff @(posedge clk) begin
+    aw_offer_q  <= aw_offer;
+    w_beat_q    <= w_beat;
+    head_slot_q <= head_slot;
+  end
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid && !w_ready |=> w_valid && w_beat == w_beat_q)
+  else $error("append write data withdrawn or changed before wready");
+
+  // An address not yet granted is withdrawn only when a failed append has marked the job at
+  // the head, which stays at the head in that cycle. Otherwise it is held unchanged.
   a_aw_withdrawn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid && !aw_ready |=> aw_valid || head_valid && failed[head_slot])
+      aw_valid && !aw_ready |=> aw_valid || head_valid && head_slot == head_slot_q && failed[head_slot])
   else $error("append write address withdrawn for a live append");
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && !aw_ready |=> !aw_valid || aw_offer == aw_offer_q)
+  else $error("append write address changed before awready");
 
   a_w_follows :
   assert property (@(posedge clk) disable iff (!rst_n) in_burst |-> w_valid)
@@ -102,9 +129,13 @@ bind bza_append_write bza_append_write_chk u_chk (
     .head_slot(head_slot),
     .aw_valid(wr.awvalid),
     .aw_ready(wr.awready),
+    .aw_id(wr.awid),
+    .aw_addr(wr.awaddr),
     .aw_len(wr.awlen),
     .w_valid(wr.wvalid),
     .w_ready(wr.wready),
+    .w_data(wr.wdata),
+    .w_strb(wr.wstrb),
     .w_last(wr.wlast),
     .b_valid(wr.bvalid),
     .b_ready(wr.bready),
