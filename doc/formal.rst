@@ -14,13 +14,13 @@ proof file also has a ``pdr`` task, which proves the same properties with the
 time-out of 1,800 seconds.
 
 Every property is a clocked ``assert property`` of one expression, because the
-Yosys front end (``read_slang``) does not take implications or sequences. The
-safety assertions also run in simulation. The tracker's are in its bound checker
-(``bza_tracker_chk``), which the tracker unit testbench compiles. The reorder
-buffer's are in ``formal/bza_reorder_fv.sv`` for the proof and in
-``bza_reorder_chk`` for simulation. The progress properties exist only in the
-proofs (``formal/bza_tracker_progress.sv`` and ``formal/bza_reorder_progress.sv``),
-because they depend on a bound that the solver picks.
+Yosys front end (``read_slang``) does not take implications or sequences. Every
+property and lemma of the four proofs also runs in simulation, as concurrent SVA in
+the bound checkers ``bza_tracker_chk`` and ``bza_reorder_chk`` (see `Properties in
+simulation`_). The tracker's safety proof reads its bound checker itself. The
+reorder buffer's safety properties are in ``formal/bza_reorder_fv.sv`` for the
+proof, and the progress properties in ``formal/bza_tracker_progress.sv`` and
+``formal/bza_reorder_progress.sv``.
 
 Reset is asserted in the first cycle of every trace and is free afterwards, so
 resets in mid-operation are covered. Rules that the environment must keep are
@@ -199,6 +199,96 @@ that much. The tighter bounds are not proved.
 The lemmas make the bound inductive and are proved with it. Without them, ``abc
 pdr`` had not finished either progress proof with a 6-bit bound after five minutes,
 when the runs were stopped.
+
+Properties in simulation
+------------------------
+
+The checkers are compiled into both top-level models and into the unit testbenches
+of the tracker (``make unit-tracker``) and of the fetch path (``make unit-fetch``).
+An assertion that fires fails the test. The assertions avoid the sequence operators
+``or``, ``within`` and ``[->N]``, which Verilator accepts without checking.
+
+A progress property holds in the proof for every bound that the environment keeps.
+In simulation the bound is the longest time that any entry has been held, or any
+reorder slot owed, since reset. The checker keeps it as ``longest_now``, which
+includes the entries and slots that are still held in the current cycle. This is
+the least bound that the run has kept so far, so the assertion checks exactly the
+proved claim and cannot fire in a run that keeps the assumption. A fixed count is
+not used. A tracker entry is held from the reservation of an append job to its
+write response or release, and the length of a job differs from test to test by
+far more than the sizes of the tracker and the ring. Note that a bound found in
+simulation can exceed the 1,023 cycles that the ``kind`` proofs cover. Because the
+bound grows with every hold, the assertions do not catch an entry or slot that is
+never freed. The lemmas are checked as they are in the proofs, with ages of 32
+bits.
+
+.. list-table:: Formal properties and their simulation assertions
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Proof and property
+     - Simulation assertion
+     - Difference
+   * - ``tracker`` ``m_free_legal``
+     - ``e_free_legal``
+     - Assumption in the proof.
+   * - ``tracker`` ``m_ranges_ordered``
+     - ``e_ranges_ordered``
+     - Assumption in the proof.
+   * - ``tracker`` ``a_quiet_in_reset``, ``a_ready_full``, ``a_entry_vacant``,
+       ``a_occupied``
+     - the same names
+     - None. The proof reads the same assertions.
+   * - ``tracker`` ``a_contents``
+     - ``g_watch[*].a_contents``
+     - Simulation watches all 16 entries.
+   * - ``tracker`` ``a_age``
+     - ``g_order[*].g_pair[*].a_age``
+     - Simulation watches all 256 ordered pairs.
+   * - ``tracker`` ``a_read_hold``, ``a_write_hold``
+     - ``g_read[*].a_read_hold``, ``a_write_hold``
+     - None.
+   * - ``tracker_progress`` ``m_freed_in_time``
+     - none
+     - Kept by the choice of the bound.
+   * - ``tracker_progress`` ``a_held``, ``a_held_through``
+     - ``a_held``, ``a_held_through``
+     - None.
+   * - ``tracker_progress`` ``a_ready_in_time``
+     - ``a_ready_in_time``
+     - The bound is the longest hold seen.
+   * - ``reorder`` ``m_alloc_room``
+     - ``a_alloc_room``
+     - Also requires the slot at the head to be vacant.
+   * - ``reorder`` ``a_count``, ``a_ring``, ``a_alloc_vacant``
+     - the same names
+     - The count is taken with ``$countones``.
+   * - ``reorder_progress`` ``m_done_in_time``
+     - none
+     - Kept by the choice of the bound.
+   * - ``reorder_progress`` ``a_slot_agrees``, ``a_tail_through``
+     - ``a_slot_agrees``, ``a_tail_through``
+     - None.
+   * - ``reorder_progress`` ``a_room_in_time``
+     - ``a_room_in_time``
+     - The bound is the longest time a slot was owed.
+   * - ``m_reset_first``, ``c_full_run``
+     - none
+     - The testbenches start in reset. Covers are not repeated.
+
+In the tracker checker the progress assertions are left out when ``FORMAL`` is
+defined, because the safety proof reads that file. The assertions ``a_held``,
+``a_held_through``, ``a_ready_in_time``, ``a_slot_agrees``, ``a_tail_through`` and
+``a_room_in_time`` were each seen to fire on a fault planted in a copy of the
+tree, and to hold on the tree itself. The fault for ``a_held_through`` was planted
+in the checker. A run from reset keeps that lemma whatever the tracker does,
+because an entry's age and the count of full cycles both restart at a reservation
+handshake, which needs ``rsv.ready``. The write interface assertions added with
+them (``a_aw_stable``, ``a_aw_withdrawn`` and ``a_w_stable`` of
+``bza_append_write_chk``, and ``a_aw_offer_held``, ``a_aw_offer_stable``,
+``a_grant_offered``, ``a_grant_output_free``, ``a_aw_from_grant``, ``a_w_order``,
+``a_w_ready_owner`` and ``a_w_accept`` of ``bza_wr_arb_chk``) were tested in the same
+way.
 
 Results
 -------
