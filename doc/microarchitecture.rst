@@ -251,11 +251,18 @@ Writes
 Every writer owns one ``bza_axi_wr_if`` into the write arbiter in the write-back
 unit and uses its own fixed AWID (``WID_RESULT``, ``WID_COMPLETION``,
 ``WID_APPEND``). The arbiter grants whole bursts, keeps W beats in AW order and
-returns each B response to the writer with that ID. It registers a writer's address
-in the cycle of the grant, and ``awready`` is the grant itself, so a writer may
-withdraw an address that has not been granted. The append path does so for a job
-that a failed append has marked, because such a job sends no further write. Once an
-address is granted, its W beats must follow.
+returns each B response to the writer with that ID.
+
+On this interface ``awready`` is the grant. The arbiter takes a writer's address,
+ID and length only in the cycle of the grant, into its own address register, and
+grants only while that register is empty or being accepted. A writer holds an
+offered address unchanged until it is granted. The result writer and the completion
+writer never withdraw an address. The append path may withdraw an address that has
+not been granted, and only when a failed append has marked the job at the head of
+its queue, because such a job sends no further write. Once an address is granted,
+its W beats must follow, and the arbiter passes them on in grant order, which is
+the order of the addresses on the bus. The writer side of these rules is asserted
+in ``bza_append_write_chk`` and the arbiter side in ``bza_wr_arb_chk``.
 
 Block-table walker
 ------------------
