@@ -584,7 +584,7 @@ Assertions
      - Property
    * - ``bza_score_chk``
      - writes and commits only while the shadow set is free; a first token finds its
-       own Q set active; the input valid and swap state copied into row 0 equal those
+       own Q set active; the input valid and swap state copied into every row equal those
        of ``bza_score``; masked rows follow the mask rule exactly
    * - ``bza_softmax_chk``
      - exactly one ``v_req`` per token that is not a kill token,
