@@ -628,6 +628,11 @@ p at ``scratch_ptr + 34816 p``. Within it, row r (0 to 8n - 1) is at offset
 +16 to +63, and accumulator d at +64 + 8d. An empty row is written as M = minus
 infinity, sum and accumulators +0.
 
+The scratch area of a job belongs to that job from its validation to its completion
+record. Software must not let the scratch areas of two jobs overlap while both are
+in the job table, because one job's partial writes may then land between another
+job's partial writes and its combine reads, and the data of both jobs is undefined.
+
 Append source
 ~~~~~~~~~~~~~
 
@@ -852,7 +857,7 @@ underflow (a scaling is exact unless its result is subnormal). For a job with on
 partition, M*, sum* and acc* are that partition's values.
 
 Scratch reads of a combine are metadata bursts (IDs 8 to 15), one burst of 17 beats
-per row of a partial, and take no more of a port's outstanding bursts than the
+per row of a partial, or two where the row crosses a 4 KB boundary, and take no more of a port's outstanding bursts than the
 metadata share of the bus rules. Under the memory model below, with no other job
 reading, a combine of 120 partitions of 32 rows reads at least 1.5 beats per cycle
 summed over the four ports. A combine holds back no other job: partitions of other
@@ -925,6 +930,8 @@ resource.
      - Configuration is copied per job at validation (see Registers).
    * - software writes to KV pages, tables or Q of a running job
      - Undefined data for that job; no effect on other jobs.
+   * - scratch areas of two jobs in the job table that overlap
+     - Undefined data for both jobs (see Scratch partials).
 
 Memory model and targets
 ------------------------
