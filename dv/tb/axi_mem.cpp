@@ -1,7 +1,9 @@
 #include "axi_mem.h"
 
 #include <cstring>
+#include <string>
 
+#include "bench.h"
 #include "report.h"
 
 namespace tb {
@@ -12,12 +14,56 @@ bool overlaps(uint64_t lo, uint64_t hi, uint64_t rule_lo, uint64_t rule_hi) {
   return lo < rule_hi && rule_lo < hi;
 }
 
+// +return=whole or +return=interleaved on the command line overrides the test's policy
+bool policy_from_arguments(ReturnPolicy *policy) {
+  for (int i = 1; i < bench_options.argc; i++) {
+    const std::string arg = bench_options.argv[i];
+    if (arg == "+return=whole") {
+      *policy = ReturnPolicy::kWholeBurst;
+      return true;
+    }
+    if (arg == "+return=interleaved") {
+      *policy = ReturnPolicy::kInterleaved;
+      return true;
+    }
+  }
+  return false;
+}
+
 }  // namespace
+
+const char *policy_name(ReturnPolicy policy) {
+  return policy == ReturnPolicy::kWholeBurst ? "whole burst" : "interleaved";
+}
 
 AxiMemory::AxiMemory(Memory &memory, uint64_t seed) : memory_(memory), data_rng_(seed ^ 0xDA7A) {
   Rng seeder(seed);
   for (auto &port : ports_) port.rng = seeder.fork();
   write_.rng = seeder.fork();
+  forced_policy_ = policy_from_arguments(&forced_);
+}
+
+ReturnPolicy AxiMemory::policy() const { return forced_policy_ ? forced_ : config.policy; }
+
+size_t AxiMemory::choose_burst(ReadPort &port, const std::vector<size_t> &eligible) const {
+  if (policy() == ReturnPolicy::kWholeBurst) {
+    size_t chosen = eligible.front();
+    for (size_t i : eligible) {
+      const ReadBurst &burst = port.bursts[i];
+      if (burst.beat > 0) return i;
+      const ReadBurst &best = port.bursts[chosen];
+      if (burst.ready_cycle < best.ready_cycle ||
+          (burst.ready_cycle == best.ready_cycle && burst.serial < best.serial))
+        chosen = i;
+    }
+    return chosen;
+  }
+
+  for (size_t i : eligible) {
+    const ReadBurst &burst = port.bursts[i];
+    if (burst.id == port.current_id && burst.beat > 0 && !port.rng.chance(config.interleave)) return i;
+  }
+  return eligible[port.rng.range(0, eligible.size() - 1)];
 }
 
 uint8_t AxiMemory::read_resp(uint64_t lo, uint64_t hi, bool write) const {
@@ -88,7 +134,6 @@ void AxiMemory::drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &wri
     const bool stall = !port.presented.valid && !port.bursts.empty() && port.rng.chance(config.r_stall);
     if (!port.presented.valid && !port.bursts.empty()) {
       std::vector<size_t> eligible;
-      size_t chosen = port.bursts.size();
       for (size_t i = 0; i < port.bursts.size(); i++) {
         const ReadBurst &burst = port.bursts[i];
         if (burst.ready_cycle > now) continue;
@@ -97,12 +142,10 @@ void AxiMemory::drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &wri
           if (port.bursts[j].id == burst.id) older_same_id = true;
         if (older_same_id) continue;
         eligible.push_back(i);
-        if (burst.id == port.current_id && burst.beat > 0) chosen = i;
       }
       port.withheld = stall && !eligible.empty();
       if (!stall && !eligible.empty()) {
-        if (chosen == port.bursts.size() || port.rng.chance(config.interleave))
-          chosen = eligible[port.rng.range(0, eligible.size() - 1)];
+        const size_t chosen = choose_burst(port, eligible);
         const ReadBurst &burst = port.bursts[chosen];
         Presented &shown = port.presented;
         shown.valid = true;

@@ -58,7 +58,13 @@ struct WritePortOut {
   bool bready = false;
 };
 
+// how one read port's R channel shares itself among bursts whose latency has expired
+enum class ReturnPolicy { kInterleaved, kWholeBurst };
+
+const char *policy_name(ReturnPolicy policy);
+
 struct AxiConfig {
+  ReturnPolicy policy = ReturnPolicy::kInterleaved;
   int latency_min = 50;
   int latency_max = 167;
   double r_stall = 0.1;      // rvalid withheld, per cycle and port
@@ -66,7 +72,7 @@ struct AxiConfig {
   double aw_stall = 0.0;
   double w_stall = 0.0;
   double b_stall = 0.0;      // bvalid withheld
-  double interleave = 0.5;   // chance of changing burst between two beats
+  double interleave = 0.5;   // chance of changing burst between two beats, interleaved only
   int rready_low_limit = 256;
 };
 
@@ -155,6 +161,8 @@ class AxiMemory {
   std::vector<LatencyRule> latency_rules;
 
   void add_observer(AxiObserver *observer) { observers_.push_back(observer); }
+  // the test's policy, unless the command line gave one
+  ReturnPolicy policy() const;
 
   // inputs for the coming clock edge
   void drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &write, bool in_reset);
@@ -222,6 +230,7 @@ class AxiMemory {
   };
 
   int draw_latency(Rng &rng, uint64_t lo, uint64_t hi) const;
+  size_t choose_burst(ReadPort &port, const std::vector<size_t> &eligible) const;
   void accept_read(int port, const ReadPortOut &out, uint64_t cycle);
   void accept_write_address(const WritePortOut &out, uint64_t cycle);
   void accept_write_beat(const uint8_t *data, uint64_t strobe, bool last, uint64_t cycle);
@@ -235,6 +244,8 @@ class AxiMemory {
   std::array<ReadPort, kReadPorts> ports_;
   WritePort write_;
   std::vector<AxiObserver *> observers_;
+  bool forced_policy_ = false;
+  ReturnPolicy forced_ = ReturnPolicy::kInterleaved;
 };
 
 }  // namespace tb
