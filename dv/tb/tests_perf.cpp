@@ -79,9 +79,10 @@ void report_account(const Bench &bench) {
 void report_rate(Bench &bench, const char *workload, int n, double target) {
   const Rate rate = measure(bench);
   const uint32_t counted = bench.read(reg::counter(reg::kKvTokens));
-  printf("%s, n = %d, ROWS=%d build: %.3f tokens per cycle, target %.2f (%llu tokens in %llu cycles, "
-         "KV token counter %u)\n",
-         workload, n, Bench::rows(), rate.value(), target, static_cast<unsigned long long>(rate.tokens),
+  printf("%s, n = %d, %s returns, ROWS=%d build: %.3f tokens per cycle, target %.2f (%llu tokens in %llu "
+         "cycles, KV token counter %u)\n",
+         workload, n, policy_name(bench.axi.policy()), Bench::rows(), rate.value(), target,
+         static_cast<unsigned long long>(rate.tokens),
          static_cast<unsigned long long>(rate.cycles), counted);
   report_ports(bench);
   report_account(bench);
@@ -90,9 +91,10 @@ void report_rate(Bench &bench, const char *workload, int n, double target) {
   TB_CHECK(rate.value() >= target, "%s at %.3f tokens per cycle, target %.2f", workload, rate.value(), target);
 }
 
-void decode_batch(uint64_t seed, int n) {
+void decode_batch(uint64_t seed, int n, ReturnPolicy policy) {
   Env env(seed);
   Bench &bench = env.bench;
+  bench.axi.config.policy = policy;
   bench.sb.keep_read_log = false;
   env.start();
   Rng rng(seed ^ 0xDEC);
@@ -110,9 +112,10 @@ void decode_batch(uint64_t seed, int n) {
   env.finish();
 }
 
-void short_jobs(uint64_t seed, int n) {
+void short_jobs(uint64_t seed, int n, ReturnPolicy policy) {
   Env env(seed);
   Bench &bench = env.bench;
+  bench.axi.config.policy = policy;
   bench.sb.keep_read_log = false;
   env.start();
   for (int s = 0; s < 256; s++) {
@@ -165,10 +168,16 @@ uint64_t maximum_run(uint64_t seed, bool moving) {
 
 }  // namespace
 
-TB_TEST(perf_decode_batch_n1, 0x5EED0601, 8) { decode_batch(seed, 1); }
-TB_TEST(perf_decode_batch_n4, 0x5EED0602, 32) { decode_batch(seed, 4); }
-TB_TEST(perf_short_jobs_n1, 0x5EED0603, 8) { short_jobs(seed, 1); }
-TB_TEST(perf_short_jobs_n4, 0x5EED0604, 32) { short_jobs(seed, 4); }
+TB_TEST(perf_decode_batch_n1, 0x5EED0601, 8) { decode_batch(seed, 1, ReturnPolicy::kInterleaved); }
+TB_TEST(perf_decode_batch_n4, 0x5EED0602, 32) { decode_batch(seed, 4, ReturnPolicy::kInterleaved); }
+TB_TEST(perf_short_jobs_n1, 0x5EED0603, 8) { short_jobs(seed, 1, ReturnPolicy::kInterleaved); }
+TB_TEST(perf_short_jobs_n4, 0x5EED0604, 32) { short_jobs(seed, 4, ReturnPolicy::kInterleaved); }
+
+// the same workloads and seeds with whole bursts on the R channel
+TB_TEST(perf_decode_batch_n1_whole, 0x5EED0601, 8) { decode_batch(seed, 1, ReturnPolicy::kWholeBurst); }
+TB_TEST(perf_decode_batch_n4_whole, 0x5EED0602, 32) { decode_batch(seed, 4, ReturnPolicy::kWholeBurst); }
+TB_TEST(perf_short_jobs_n1_whole, 0x5EED0603, 8) { short_jobs(seed, 1, ReturnPolicy::kWholeBurst); }
+TB_TEST(perf_short_jobs_n4_whole, 0x5EED0604, 32) { short_jobs(seed, 4, ReturnPolicy::kWholeBurst); }
 
 TB_TEST(perf_moving_max, 0x5EED0605, 8) {
   const uint64_t flat = maximum_run(seed, false);
