@@ -26,7 +26,7 @@ struct AppendTimes : AxiObserver {
   void on_read_address(const ReadBurst &burst) override {
     for (Job &job : jobs)
       if (burst.addr < job.source_hi && job.source_lo < burst.end())
-        job.source_read = std::min(job.source_read, burst.accept_cycle);
+        job.source_read = std::min(job.source_read, bench->cycle());
   }
 
   void on_write_beat(WriteBurst &, int, uint64_t addr, const uint8_t *, uint64_t) override {
