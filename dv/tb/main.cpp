@@ -86,7 +86,7 @@ Args parse(int argc, char **argv) {
       args.trace = true;
     } else if (arg == "+tests") {
       args.list_tests = true;
-    } else if (arg.rfind("+verilator+", 0) == 0) {
+    } else if (arg.rfind("+verilator+", 0) == 0 || arg.rfind("+return=", 0) == 0) {
       args.forward.push_back(arg);
     } else {
       fprintf(stderr, "unknown argument %s\n", arg.c_str());
