@@ -92,7 +92,8 @@ The bypass buffer holds the quantized K and V of every slot as 32-byte quarters 
 flops (4 slots x 4 tokens x 2 x 4 quarters, 32 kbit). The lookups on
 ``bza_bypass_if`` are combinational, which the token merge relies on: ``k_ready``,
 ``k_data``, ``k_scale`` and ``v_scale`` follow ``k_job`` and ``k_index`` in the
-same cycle, and ``v_data`` follows ``v_job`` and ``v_index``. A token becomes ready
+same cycle, and ``v_data`` follows ``v_job`` and ``v_index``. The merge asserts
+``v_take`` in the cycle in which it samples ``v_data``. A token becomes ready
 when its last V quarter is written, which is after its page scales are set. The
 write stage reads its data beats from the same buffer, so memory and compute see
 the same bytes.
@@ -146,8 +147,29 @@ writes complete.
 ``append_done`` is pulsed for every taken job once the write stage has passed it
 and it has no burst outstanding, and for a failed job only after its release. It
 carries ``append_committed`` (the job did not fail) and the saturation count of the
-bursts that were sent. A slot is freed when ``append_done`` has been sent, the
-job's ``job_end`` has been seen and every read of the job has been answered.
+bursts that were sent.
+
+Slot freeing
+------------
+
+A slot is freed when all of the following hold:
+
+* ``append_done`` has been sent, so every write of the job has been answered, or
+  the job has failed and released its ranges;
+* every read of the job has been answered;
+* the token merge has pulled the V of the job's last appended token
+  (``v_take`` with ``v_index`` = n - 1), or the job's ``job_end`` has been seen.
+
+The merge takes the appended tokens in order, and the V pull of the last one is
+the last lookup of the slot, so a job whose tokens have been taken needs its slot
+no longer, even while the rest of its partition streams. The ``job_end`` case
+covers a job that is killed or faulted before the merge reaches its tokens. What
+outlives the slot is kept elsewhere: the job queue keeps the kill and dependency
+bits, and the committed flag and the saturation count have gone out on
+``append_done``. A kill that arrives after the slot is freed changes nothing in the
+append path, because the append has already reported its outcome. The job number
+of a freed slot is not reused before the job's record is written, which needs
+``job_end``, so a late ``job_end`` never matches a younger job in the same slot.
 
 Ports
 -----
