@@ -40,6 +40,7 @@ module bza_append
   logic [BYPASS_JOBS-1:0] writes_over;
   logic [BYPASS_JOBS-1:0] done_sent;
   logic [BYPASS_JOBS-1:0] ended;
+  logic [BYPASS_JOBS-1:0] taken;
   logic [BYPASS_JOBS-1:0] err_pending;
   append_fail_t fail_info[BYPASS_JOBS];
   logic [AGE_W-1:0] fail_age[BYPASS_JOBS];
@@ -490,7 +491,16 @@ module bza_append
     assign done_want[slot] = slot_valid[slot] && writes_over[slot] && writes_idle[slot] &&
         !done_sent[slot] && (!failed[slot] || (failed_pulsed[slot] &&
         (released[slot] || !reserved_any[slot])));
-    assign free_now[slot] = slot_valid[slot] && done_sent[slot] && ended[slot] && reads_idle[slot];
+    assign free_now[slot] = slot_valid[slot] && done_sent[slot] && (taken[slot] || ended[slot]) &&
+        reads_idle[slot];
+  end
+
+  // the merge pulls the appended tokens in order, so the V pull of the last one is the last use
+  logic [BYPASS_JOBS-1:0] take_last;
+
+  for (genvar slot = 0; slot < BYPASS_JOBS; slot++) begin : g_taken
+    assign take_last[slot] = bypass.v_take && bypass.v_job == info[slot].job &&
+        QTOK_W'(bypass.v_index) == info[slot].qtok - 1'b1;
   end
 
   always_comb begin
@@ -543,6 +553,7 @@ module bza_append
       writes_over <= '0;
       done_sent <= '0;
       ended <= '0;
+      taken <= '0;
       err_pending <= '0;
     end else begin
       for (int slot = 0; slot < BYPASS_JOBS; slot++) begin
@@ -555,6 +566,7 @@ module bza_append
           writes_over[slot] <= 1'b0;
           done_sent[slot] <= 1'b0;
           ended[slot] <= 1'b0;
+          taken[slot] <= 1'b0;
           err_pending[slot] <= 1'b0;
         end else if (slot_valid[slot]) begin
           if (fail_now[slot] && !failed[slot] && !done_sent[slot]) begin
@@ -578,6 +590,9 @@ module bza_append
           end
           if (job_end.valid && job_end.job == info[slot].job) begin
             ended[slot] <= 1'b1;
+          end
+          if (take_last[slot]) begin
+            taken[slot] <= 1'b1;
           end
           if (err_load && err_slot == SLOT_W'(slot)) begin
             err_pending[slot] <= 1'b0;

@@ -15,9 +15,12 @@ module bza_append_chk
     input logic [BYPASS_JOBS-1:0] reserved_any,
     input logic [BYPASS_JOBS-1:0] done_sent,
     input logic [BYPASS_JOBS-1:0] ended,
+    input logic [BYPASS_JOBS-1:0] taken,
     input logic [BYPASS_JOBS-1:0] writes_idle,
     input logic [BYPASS_JOBS-1:0] reads_idle,
     input logic [BYPASS_JOBS-1:0] free_now,
+    input logic v_take,
+    input logic [JOB_W-1:0] v_job,
     input logic [NUM_QUEUES-1:0] queue_in,
     input logic [NUM_QUEUES-1:0] queue_full,
     input logic rsv_valid,
@@ -50,11 +53,13 @@ module bza_append_chk
     end
   end
 
-  // a slot is freed only when the job has ended, reported and has nothing in flight
+  // a slot is freed only when its tokens are taken or the job has ended, and the job has
+  // reported and has nothing in flight
   for (genvar slot = 0; slot < BYPASS_JOBS; slot++) begin : g_slot
     a_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        free_now[slot] |-> done_sent[slot] && ended[slot] && reads_idle[slot] && writes_idle[slot])
+        free_now[slot] |-> done_sent[slot] && (taken[slot] || ended[slot]) && reads_idle[slot] &&
+        writes_idle[slot])
     else $error("slot %0d freed early", slot);
 
     a_reserved :
@@ -65,6 +70,17 @@ module bza_append_chk
     assert property (@(posedge clk) disable iff (!rst_n) failed_pulsed[slot] |-> failed[slot])
     else $error("slot %0d reported failed without a failure", slot);
   end
+
+  // every V pull of an appended token finds its slot
+  logic [BYPASS_JOBS-1:0] v_hit;
+
+  for (genvar slot = 0; slot < BYPASS_JOBS; slot++) begin : g_hit
+    assign v_hit[slot] = slot_valid[slot] && info[slot].job == v_job;
+  end
+
+  a_v_take :
+  assert property (@(posedge clk) disable iff (!rst_n) v_take |-> v_hit != '0)
+  else $error("V pull of job %0d, which holds no slot", v_job);
 
   // stage queues never overflow
   for (genvar stage = 0; stage < NUM_QUEUES; stage++) begin : g_queue
@@ -123,9 +139,12 @@ bind bza_append bza_append_chk u_chk (
     .reserved_any(reserved_any),
     .done_sent(done_sent),
     .ended(ended),
+    .taken(taken),
     .writes_idle(writes_idle),
     .reads_idle(reads_idle),
     .free_now(free_now),
+    .v_take(bypass.v_take),
+    .v_job(bypass.v_job),
     .queue_in(queue_in),
     .queue_full(queue_full),
     .rsv_valid(rsv.valid),

@@ -310,6 +310,7 @@ module bza_kv_merge
   assign kv.k_data = k_data_q;
 
   // V output, V_PULL_LATENCY cycles after the pull
+  assign bypass.v_take = pull && pull_head.bypass;
   assign bypass.v_job = pull_head.job;
   assign bypass.v_index = pull_head.index;
 

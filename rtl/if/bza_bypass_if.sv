@@ -11,6 +11,7 @@ interface bza_bypass_if;
   logic [FP32_W-1:0]       v_scale;
 
   // V side, read at the V pull
+  logic                    v_take;
   logic [JOB_W-1:0]        v_job;
   logic [APPEND_IDX_W-1:0] v_index;
   logic [TOKEN_BITS-1:0]   v_data;
@@ -22,6 +23,7 @@ interface bza_bypass_if;
       output k_data,
       output k_scale,
       output v_scale,
+      input v_take,
       input v_job,
       input v_index,
       output v_data
@@ -34,6 +36,7 @@ interface bza_bypass_if;
       input k_data,
       input k_scale,
       input v_scale,
+      output v_take,
       output v_job,
       output v_index,
       input v_data
