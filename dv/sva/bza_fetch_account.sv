@@ -90,3 +90,82 @@ bind bza_fetch bza_fetch_account u_account (
     .walk_busy(|bza_top.walker.slot_busy),
     .walk_scale(!bza_top.walker.u_xlate.space)
 );
+
+module bza_append_account
+  import bza_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [BYPASS_JOBS-1:0] slot_valid,
+    input logic held,
+    input logic take,
+    input logic [JOB_W-1:0] take_job,
+    input logic [LEN_W-1:0] take_len,
+    input logic ready,
+    input logic [JOB_W-1:0] ready_job,
+    input logic ask,
+    input logic [JOB_W-1:0] ask_job,
+    input logic [BYPASS_JOBS-1:0] free,
+    input logic [JOB_W-1:0] free_job[BYPASS_JOBS]
+);
+
+  // events, numbered as in fetch_account.h
+  localparam int EVENT_TAKE = 0;
+  localparam int EVENT_READY = 1;
+  localparam int EVENT_ASK = 2;
+  localparam int EVENT_FREE = 3;
+
+  import "DPI-C" function void bza_append_cycle(
+    input int occupied,
+    input int held
+  );
+
+  import "DPI-C" function void bza_append_event(
+    input int kind,
+    input int job,
+    input int value
+  );
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bza_append_cycle($countones(slot_valid), int'(held));
+      if (take) begin
+        bza_append_event(EVENT_TAKE, int'(take_job), int'(take_len));
+      end
+      if (ready) begin
+        bza_append_event(EVENT_READY, int'(ready_job), 0);
+      end
+      if (ask) begin
+        bza_append_event(EVENT_ASK, int'(ask_job), 0);
+      end
+      for (int slot = 0; slot < BYPASS_JOBS; slot++) begin
+        if (free[slot]) begin
+          bza_append_event(EVENT_FREE, int'(free_job[slot]), 0);
+        end
+      end
+    end
+  end
+
+endmodule
+
+// The merge asks for an appended token while its head block is a bypass record. The first
+// token of a job is index 0, and its readiness is the lane output that writes its last quarter.
+bind bza_top bza_append_account u_append_account (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_valid(append.slot_valid),
+    .held(sched.u_issue.current_valid && !sched.u_issue.stop && sched.u_issue.append_first
+          && !sched.u_issue.append_ready && sched.u_issue.occupancy < FETCH_SLOTS
+          && sched.u_issue.walk_ready && sched.u_issue.query_ready && sched.u_issue.wb_ready),
+    .take(append.take_valid),
+    .take_job(append.take_info.job),
+    .take_len(append.part.part.job.len),
+    .ready(append.quant_valid && append.quant_token_done && append.quant_token == '0),
+    .ready_job(append.info[append.quant_slot].job),
+    .ask(fetch.u_merge.blk_valid && fetch.u_merge.blk.bypass && !fetch.u_merge.dead
+         && fetch.u_merge.token_q == '0
+         && LEN_W'(fetch.u_merge.blk.pos) == fetch.u_merge.blk.mask_base),
+    .ask_job(fetch.u_merge.blk.job),
+    .free(append.free_now),
+    .free_job('{append.info[0].job, append.info[1].job, append.info[2].job, append.info[3].job})
+);

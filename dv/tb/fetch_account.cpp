@@ -1,5 +1,8 @@
 #include "fetch_account.h"
 
+#include <algorithm>
+#include <cstdio>
+
 #include "report.h"
 
 namespace tb {
@@ -16,6 +19,7 @@ FetchReports::FetchReports() {
 }
 
 FetchReports::~FetchReports() {
+  print_append();
   if (current == this) current = nullptr;
 }
 
@@ -37,7 +41,93 @@ std::array<int, kReadPorts> FetchReports::take() {
   return states;
 }
 
+void FetchReports::append_cycle(int occupied, int held) {
+  if (occupied < 0 || occupied > kSlots) {
+    TB_ERROR("append monitor reported %d slots taken, more than %d", occupied, kSlots);
+    return;
+  }
+  append_cycles_++;
+  occupancy_[occupied]++;
+  if (held) held_++;
+}
+
+// The cycle is counted by append_cycle, which the monitor calls before its events.
+void FetchReports::append_event(int kind, int job, int value) {
+  if (job < 0 || job >= kJobs) {
+    TB_ERROR("append monitor reported job %d", job);
+    return;
+  }
+  const uint64_t now = append_cycles_;
+  AppendJob &entry = jobs_[job];
+  switch (kind) {
+    case kAppendTake:
+      entry = AppendJob{};
+      entry.live = true;
+      entry.take = now;
+      entry.len = static_cast<uint32_t>(value);
+      break;
+    case kAppendReady:
+      if (entry.live && !entry.ready) entry.ready = now;
+      break;
+    case kAppendAsk:
+      if (entry.live && !entry.ask) entry.ask = now;
+      break;
+    case kAppendFree:
+      if (!entry.live) {
+        TB_ERROR("append slot of job %d freed without a take", job);
+        return;
+      }
+      freed_++;
+      lifetime_sum_ += now - entry.take;
+      len_sum_ += entry.len;
+      if (entry.ready) {
+        ready_jobs_++;
+        ready_sum_ += entry.ready - entry.take;
+      }
+      if (entry.ask) {
+        asked_jobs_++;
+        ask_sum_ += entry.ask - entry.take;
+        if (entry.ready > entry.ask) {
+          waited_jobs_++;
+          wait_sum_ += entry.ready - entry.ask;
+        }
+      }
+      entry.live = false;
+      break;
+    default:
+      TB_ERROR("append monitor reported event %d", kind);
+  }
+}
+
+void FetchReports::print_append() const {
+  if (!freed_) return;
+  auto mean = [](uint64_t sum, uint64_t count) { return count ? static_cast<double>(sum) / count : 0.0; };
+  const double cycles = static_cast<double>(std::max<uint64_t>(append_cycles_, 1));
+  const double lifetime = mean(lifetime_sum_, freed_);
+  printf("  append slots: %llu jobs freed, slot held %.1f cycles from take to free, %.1f tokens per job, "
+         "bound %d x tokens / lifetime = %.3f tokens per cycle\n",
+         static_cast<unsigned long long>(freed_), lifetime, mean(len_sum_, freed_), kSlots,
+         lifetime > 0 ? kSlots * mean(len_sum_, freed_) / lifetime : 0.0);
+  printf("  append slots taken, share of %llu cycles:", static_cast<unsigned long long>(append_cycles_));
+  for (int n = 0; n <= kSlots; n++) printf(" %d: %.1f%%", n, 100.0 * static_cast<double>(occupancy_[n]) / cycles);
+  printf("\n  scheduler holding a first partition for a free slot: %llu cycles (%.1f%%)\n",
+         static_cast<unsigned long long>(held_), 100.0 * static_cast<double>(held_) / cycles);
+  printf("  first appended token: ready %.1f cycles after the take (%llu jobs), first asked by the merge %.1f "
+         "cycles after it (%llu jobs); the merge waited in %llu jobs, %.1f cycles on average\n",
+         mean(ready_sum_, ready_jobs_), static_cast<unsigned long long>(ready_jobs_), mean(ask_sum_, asked_jobs_),
+         static_cast<unsigned long long>(asked_jobs_), static_cast<unsigned long long>(waited_jobs_),
+         mean(wait_sum_, waited_jobs_));
+}
+
 }  // namespace tb
+
+extern "C" void bza_append_cycle(int occupied, int held) {
+  if (tb::current) tb::current->append_cycle(occupied, held);
+}
+
+extern "C" void bza_append_event(int kind, int job, int value) {
+  if (tb::current) tb::current->append_event(kind, job, value);
+}
 
 extern "C" void bza_fetch_account(int port, int state) {
   if (tb::current) tb::current->report(port, state);

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <array>
+#include <cstdint>
 
 #include "axi_mem.h"
 
@@ -18,10 +19,42 @@ class FetchReports {
   void report(int port, int state);
   std::array<int, kReadPorts> take();
 
+  // append slots, reported by the bound append monitor
+  enum AppendEvent { kAppendTake = 0, kAppendReady = 1, kAppendAsk = 2, kAppendFree = 3 };
+  void append_cycle(int occupied, int held);
+  void append_event(int kind, int job, int value);
+  void print_append() const;
+
  private:
+  static constexpr int kSlots = 4;
+  static constexpr int kJobs = 64;
+
+  struct AppendJob {
+    bool live = false;
+    uint64_t take = 0;
+    uint64_t ready = 0;
+    uint64_t ask = 0;
+    uint32_t len = 0;
+  };
+
   std::array<int, kReadPorts> states_;
+  uint64_t append_cycles_ = 0;
+  std::array<uint64_t, kSlots + 1> occupancy_{};
+  uint64_t held_ = 0;
+  std::array<AppendJob, kJobs> jobs_{};
+  uint64_t freed_ = 0;
+  uint64_t lifetime_sum_ = 0;
+  uint64_t len_sum_ = 0;
+  uint64_t ready_jobs_ = 0;
+  uint64_t ready_sum_ = 0;
+  uint64_t asked_jobs_ = 0;
+  uint64_t ask_sum_ = 0;
+  uint64_t waited_jobs_ = 0;
+  uint64_t wait_sum_ = 0;
 };
 
 }  // namespace tb
 
 extern "C" void bza_fetch_account(int port, int state);
+extern "C" void bza_append_cycle(int occupied, int held);
+extern "C" void bza_append_event(int kind, int job, int value);
