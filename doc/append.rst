@@ -93,7 +93,8 @@ flops (4 slots x 4 tokens x 2 x 4 quarters, 32 kbit). The lookups on
 ``bza_bypass_if`` are combinational, which the token merge relies on: ``k_ready``,
 ``k_data``, ``k_scale`` and ``v_scale`` follow ``k_job`` and ``k_index`` in the
 same cycle, and ``v_data`` follows ``v_job`` and ``v_index``. The merge asserts
-``v_take`` in the cycle in which it samples ``v_data``. A token becomes ready
+``k_take`` in the cycle in which it samples ``k_data`` and ``v_take`` in the cycle
+in which it samples ``v_data``. A token becomes ready
 when its last V quarter is written, which is after its page scales are set. The
 write stage reads its data beats from the same buffer, so memory and compute see
 the same bytes.
@@ -157,12 +158,17 @@ A slot is freed when all of the following hold:
 * ``append_done`` has been sent, so every write of the job has been answered, or
   the job has failed and released its ranges;
 * every read of the job has been answered;
-* the token merge has pulled the V of the job's last appended token
-  (``v_take`` with ``v_index`` = n - 1), or the job's ``job_end`` has been seen.
+* the token merge has taken the K of the job's last appended token (``k_take``
+  with ``k_index`` = n - 1), or the job's ``job_end`` has been seen.
 
-The merge takes the appended tokens in order, and the V pull of the last one is
-the last lookup of the slot, so a job whose tokens have been taken needs its slot
-no longer, even while the rest of its partition streams. The ``job_end`` case
+The merge takes the appended tokens in order, and the V of each is pulled a fixed
+number of cycles after its K, whether or not the job is killed meanwhile. The V
+of a freed slot's last token is therefore still owed for a few cycles. The slot
+keeps the owed job and index, answers V lookups of that job from its buffer, and
+does not start quantizing a newly taken job until the owed V has been pulled
+(``v_take`` with the owed job and index). A new job reads its block-table line
+and its source before it quantizes, which normally takes longer than the owed
+pull. The ``job_end`` case
 covers a job that is killed or faulted before the merge reaches its tokens. What
 outlives the slot is kept elsewhere: the job queue keeps the kill and dependency
 bits, and the committed flag and the saturation count have gone out on

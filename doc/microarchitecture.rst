@@ -427,9 +427,11 @@ K and V scales given there, and drives ``v_data`` for ``v_job`` and ``v_index`` 
 that token's V pull. The merge samples ``k_ready``, ``k_data`` and both scales in
 the cycle in which it drives ``k_job`` and ``k_index``, and ``v_data`` in the cycle
 in which it drives ``v_job`` and ``v_index``, so the append path must answer both
-lookups in the same cycle. The merge marks that cycle with ``v_take``. The append
-path keeps a job's bypass data unchanged from ``k_ready`` until the V pull of the
-job's last appended token or the job's ``job_end``, in ``BYPASS_JOBS`` slots. A killed job's
+lookups in the same cycle. The merge marks these cycles with ``k_take`` and
+``v_take``. The append path keeps a job's bypass data unchanged from ``k_ready``
+until the V pull of the job's last appended token or the job's ``job_end``, in
+``BYPASS_JOBS`` slots. A slot may take the next job once the K of its last token
+has been taken, while that V pull is still owed (:doc:`append`, slot freeing). A killed job's
 kill token replaces its bypass tokens as it does memory tokens.
 
 Performance
