@@ -41,6 +41,9 @@ module bza_append
   logic [BYPASS_JOBS-1:0] done_sent;
   logic [BYPASS_JOBS-1:0] ended;
   logic [BYPASS_JOBS-1:0] taken;
+  logic [BYPASS_JOBS-1:0] v_owed;
+  logic [JOB_W-1:0] owed_job[BYPASS_JOBS];
+  logic [APPEND_IDX_W-1:0] owed_index[BYPASS_JOBS];
   logic [BYPASS_JOBS-1:0] err_pending;
   append_fail_t fail_info[BYPASS_JOBS];
   logic [AGE_W-1:0] fail_age[BYPASS_JOBS];
@@ -325,7 +328,7 @@ module bza_append
   bza_append_quant quant (
       .clk(clk),
       .rst_n(rst_n),
-      .head_valid(!queue_empty[Q_QUANT]),
+      .head_valid(!queue_empty[Q_QUANT] && !v_owed[queue_head[Q_QUANT]]),
       .head_slot(queue_head[Q_QUANT]),
       .head_pop(queue_pop[Q_QUANT]),
       .info(info),
@@ -363,6 +366,8 @@ module bza_append
       .rst_n(rst_n),
       .slot_valid(slot_valid),
       .info(info),
+      .v_owed(v_owed),
+      .owed_job(owed_job),
       .take_valid(take_valid),
       .take_slot(take_slot),
       .in_valid(quant_valid),
@@ -495,12 +500,34 @@ module bza_append
         reads_idle[slot];
   end
 
-  // the merge pulls the appended tokens in order, so the V pull of the last one is the last use
+  // The merge takes the appended tokens in order, and the V pull of each follows its K at a
+  // fixed distance. A slot is freed at the K of the last token, and its V stays owed until
+  // that pull, so quantization into the slot waits for it.
   logic [BYPASS_JOBS-1:0] take_last;
+  logic [BYPASS_JOBS-1:0] pull_last;
 
   for (genvar slot = 0; slot < BYPASS_JOBS; slot++) begin : g_taken
-    assign take_last[slot] = bypass.v_take && bypass.v_job == info[slot].job &&
-        QTOK_W'(bypass.v_index) == info[slot].qtok - 1'b1;
+    assign take_last[slot] = slot_valid[slot] && bypass.k_take && bypass.k_job == info[slot].job &&
+        QTOK_W'(bypass.k_index) == info[slot].qtok - 1'b1;
+    assign pull_last[slot] = v_owed[slot] && bypass.v_take && bypass.v_job == owed_job[slot] &&
+        bypass.v_index == owed_index[slot];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v_owed <= '0;
+    end else begin
+      v_owed <= (v_owed | take_last) & ~pull_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < BYPASS_JOBS; slot++) begin
+      if (take_last[slot]) begin
+        owed_job[slot] <= info[slot].job;
+        owed_index[slot] <= bypass.k_index;
+      end
+    end
   end
 
   always_comb begin

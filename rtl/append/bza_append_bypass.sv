@@ -6,6 +6,8 @@ module bza_append_bypass
     input logic rst_n,
     input logic [BYPASS_JOBS-1:0] slot_valid,
     input append_job_t info[BYPASS_JOBS],
+    input logic [BYPASS_JOBS-1:0] v_owed,
+    input logic [JOB_W-1:0] owed_job[BYPASS_JOBS],
     input logic take_valid,
     input logic [SLOT_W-1:0] take_slot,
 
@@ -54,7 +56,7 @@ module bza_append_bypass
     end
   end
 
-  // lookup by job
+  // lookup by job, on the V side also by the job whose last V is owed after its slot was freed
   logic [BYPASS_JOBS-1:0] k_hit;
   logic [BYPASS_JOBS-1:0] v_hit;
   logic [SLOT_W-1:0] k_slot;
@@ -65,7 +67,8 @@ module bza_append_bypass
     v_slot = '0;
     for (int slot = 0; slot < BYPASS_JOBS; slot++) begin
       k_hit[slot] = slot_valid[slot] && info[slot].job == bypass.k_job;
-      v_hit[slot] = slot_valid[slot] && info[slot].job == bypass.v_job;
+      v_hit[slot] = v_owed[slot] ? owed_job[slot] == bypass.v_job :
+          slot_valid[slot] && info[slot].job == bypass.v_job;
       if (k_hit[slot]) begin
         k_slot = SLOT_W'(slot);
       end

@@ -21,6 +21,9 @@ module bza_append_chk
     input logic [BYPASS_JOBS-1:0] free_now,
     input logic v_take,
     input logic [JOB_W-1:0] v_job,
+    input logic [BYPASS_JOBS-1:0] v_owed,
+    input logic [JOB_W-1:0] owed_job[BYPASS_JOBS],
+    input logic [BYPASS_JOBS-1:0] quant_write,
     input logic [NUM_QUEUES-1:0] queue_in,
     input logic [NUM_QUEUES-1:0] queue_full,
     input logic rsv_valid,
@@ -71,16 +74,21 @@ module bza_append_chk
     else $error("slot %0d reported failed without a failure", slot);
   end
 
-  // every V pull of an appended token finds its slot
+  // every V pull of an appended token finds its slot, and an owed V is never overwritten
   logic [BYPASS_JOBS-1:0] v_hit;
 
   for (genvar slot = 0; slot < BYPASS_JOBS; slot++) begin : g_hit
-    assign v_hit[slot] = slot_valid[slot] && info[slot].job == v_job;
+    assign v_hit[slot] = v_owed[slot] ? owed_job[slot] == v_job :
+        slot_valid[slot] && info[slot].job == v_job;
+
+    a_owed_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) quant_write[slot] |-> !v_owed[slot])
+    else $error("slot %0d quantized while the last V of its previous job is owed", slot);
   end
 
   a_v_take :
-  assert property (@(posedge clk) disable iff (!rst_n) v_take |-> v_hit != '0)
-  else $error("V pull of job %0d, which holds no slot", v_job);
+  assert property (@(posedge clk) disable iff (!rst_n) v_take |-> $onehot(v_hit))
+  else $error("V pull of job %0d matches %0d slots", v_job, $countones(v_hit));
 
   // stage queues never overflow
   for (genvar stage = 0; stage < NUM_QUEUES; stage++) begin : g_queue
@@ -145,6 +153,9 @@ bind bza_append bza_append_chk u_chk (
     .free_now(free_now),
     .v_take(bypass.v_take),
     .v_job(bypass.v_job),
+    .v_owed(v_owed),
+    .owed_job(owed_job),
+    .quant_write(quant_valid ? BYPASS_JOBS'(1) << quant_slot : '0),
     .queue_in(queue_in),
     .queue_full(queue_full),
     .rsv_valid(rsv.valid),

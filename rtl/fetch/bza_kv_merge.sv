@@ -113,6 +113,7 @@ module bza_kv_merge
   // appended tokens come from the bypass buffer, indexed from L - n
   assign append_index = APPEND_IDX_W'(blk.pos[APPEND_IDX_W-1:0] + APPEND_IDX_W'(token_q)
       - blk.mask_base[APPEND_IDX_W-1:0]);
+  assign bypass.k_take = send && blk.bypass;
   assign bypass.k_job = blk.job;
   assign bypass.k_index = append_index;
   assign final_token = {1'b0, token_q} == blk.tokens - 1'b1;

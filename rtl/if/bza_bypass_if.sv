@@ -3,6 +3,7 @@ interface bza_bypass_if;
   import bza_pkg::*;
 
   // K side, looked up by job and append index
+  logic                    k_take;
   logic [JOB_W-1:0]        k_job;
   logic [APPEND_IDX_W-1:0] k_index;
   logic                    k_ready;
@@ -17,6 +18,7 @@ interface bza_bypass_if;
   logic [TOKEN_BITS-1:0]   v_data;
 
   modport append(
+      input k_take,
       input k_job,
       input k_index,
       output k_ready,
@@ -30,6 +32,7 @@ interface bza_bypass_if;
   );
 
   modport merge(
+      output k_take,
       output k_job,
       output k_index,
       input k_ready,
