@@ -234,7 +234,9 @@ Timing
 The append path and the write tracker are each synthesized alone with the stock
 OpenROAD flow for ASAP7 and timed before placement at the slow corner, with the
 3.0 ns clock and external delays of 20% of the period on inputs and outputs.
-Neither build has a path with negative slack.
+Neither build has a path with negative slack. The append build below was
+synthesized before slots were freed at the K of the last appended token, which
+added the owed-V state of each slot, and has not been run since.
 
 .. list-table::
    :header-rows: 1

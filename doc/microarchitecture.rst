@@ -508,6 +508,38 @@ applies is reported.
      - tracker
      - the write tracker holds the KV burst
 
+A second bound monitor in the same file, ``bza_append_account``, follows the
+append slots. In every cycle it reports how many slots are taken and whether the
+scheduler holds an append job's first partition only because no slot is free (the
+partition could otherwise issue). It also reports, per job, the take, the cycle in
+which the first appended token becomes ready in the bypass buffer, the first cycle
+in which the token merge's head is that token (the merge asks for it), and the
+slot's free. The testbench prints these figures at the end of every test that
+freed a slot.
+
+.. list-table:: Append account figures
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Meaning
+   * - slot lifetime
+     - mean cycles from the take to the free
+   * - bound
+     - ``BYPASS_JOBS`` x mean context length / slot lifetime, the read rate that
+       the slots allow when every job holds a slot for the mean lifetime
+   * - occupancy
+     - share of cycles with 0 to 4 slots taken
+   * - held
+     - cycles in which the scheduler holds a first partition for a free slot
+   * - ready
+     - mean cycles from the take to the first appended token being ready
+   * - asked
+     - mean cycles from the take to the merge first asking for that token
+   * - waited
+     - jobs in which the merge asked before the token was ready, and their mean
+       wait
+
 Measured rates
 ~~~~~~~~~~~~~~
 
@@ -639,6 +671,9 @@ Full design
 
 With the append path connected, every job of the throughput runs reads its source
 token, writes it and takes it by bypass. ``make perf`` then measures the following.
+Only the n = 1 row of the 128-token jobs has been measured since append slots are
+freed at the K of the last appended token. The other rows were measured while a
+slot was held until the job's ``job_end``.
 
 .. list-table:: Read rate of the full design, tokens per cycle
    :header-rows: 1
@@ -660,8 +695,8 @@ token, writes it and takes it by bypass. ``make perf`` then measures the followi
      - 0.90
      - ``perf_decode_batch_n4``
    * - 256 back-to-back 128-token jobs, n = 1
-     - ROWS=8, ROWS=32
-     - 0.604
+     - ROWS=8
+     - 0.648
      - 0.75
      - ``perf_short_jobs_n1``
    * - 256 back-to-back 128-token jobs, n = 4
@@ -670,19 +705,75 @@ token, writes it and takes it by bypass. ``make perf`` then measures the followi
      - 0.75
      - ``perf_short_jobs_n4``
 
-The decode batch is nearly unchanged, because one appended token per job is a small part
-of its long contexts. The 128-token jobs lose 0.12 tokens per cycle. In their run
-with n = 1, 54% of the idle R-channel cycles report state 3: the four partitions of
-the fetch path are translated, and none retires, because the token merge waits for
-the oldest job's bypass tokens. Temporary probes in a copy of the design
-showed that a job's appended token is ready about 340 cycles after the append path
-takes it, on average over the run: its block-table entry arrives after about 150
-cycles, its tail-page scale pair, whose address needs that entry, after about 295,
-and the reciprocal and quantization take the rest. Each of these two metadata reads
-waits behind the KV reads of its port. Issuing the source read at the take instead
-of after the reservation was tried and measured 0.602, because the source data
-already arrives before the scale pair. With n = 4, 45% of the idle cycles of the
-128-token jobs wait for query and drain credits and 39% for reorder slots.
+The decode batch is nearly unchanged from the fetch path alone, because one
+appended token per job is a small part of its long contexts.
+
+An append job holds an append slot from the issue of its first partition, and the
+scheduler issues no such partition while the four slots are taken. While a slot
+was held until the job's ``job_end``, ``perf_short_jobs_n1`` measured 0.604
+tokens per cycle (ROWS=8 build). The append account was added with the change,
+so it has no figures for that design. The table gives it for the slot freed at the V pull of the
+last appended token, a step that was measured and not kept, and for the slot
+freed at its K, as built.
+
+.. list-table:: Append account of ``perf_short_jobs_n1``, ROWS=8 build
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - freed at the last V pull
+     - freed at the last K
+   * - slot lifetime, cycles
+     - 776.4
+     - 769.9
+   * - bound, 4 x 128 / lifetime
+     - 0.659
+     - 0.665
+   * - measured rate
+     - 0.645
+     - 0.648
+   * - cycles with all four slots taken
+     - 97.7%
+     - 96.1%
+   * - cycles the scheduler held a partition for a slot
+     - 10.0%
+     - 0
+   * - first appended token ready, cycles after the take
+     - 400.0
+     - 394.9
+   * - merge first asks for it, cycles after the take
+     - 752.4
+     - 768.9
+   * - jobs in which the merge waited for the token
+     - 0 of 256
+     - 0 of 256
+
+The measured rate is within 0.02 of the bound in both runs. Freed at the last K,
+the slot lives exactly as long as the partition does in the fetch path, because the
+job's appended token is the last token of its single partition. The four append
+slots and the ``FETCH_SLOTS`` partitions of the fetch path then bound the rate
+alike, and the scheduler no longer waits for an append slot. Freed at the V pull,
+the slot outlived the fetch slot by the distance from the K to the V pull, and
+the scheduler waited for it in 10% of the cycles.
+
+The test ``append_overlap_five_jobs`` of ``make test`` (16 sequences, one
+128-token append job each) shows the same limit. The scheduler never waited for
+an append slot, but the fifth job's first partition was issued only when the first
+job's partition left the fetch path, and its source read is sent after its
+block-table read and its reservation. That read reached the port at cycle 1141,
+after the first job's first output beat at cycle 913, so at most four jobs had
+their source read before any of them wrote output.
+
+No job waited for its appended token: the token is ready about 370 cycles before
+the merge reaches it. The block-table and tail scale-pair reads of the append path
+are therefore off the critical path, and taking the tail entry and scale pair from
+the walker would not raise the rate. The idle R-channel cycles of this run are
+45% in state 1 (no slot) and 27% in state 4 (scale wait). A partition spends
+about 770 cycles in the fetch path against the 683 that 0.75 tokens per cycle
+allows with four partitions of 128 tokens, so the rate is now set by how long the
+walker, the scale reads and the reorder slots keep a short partition in the fetch
+path. With n = 4, 45% of the idle cycles of the 128-token jobs wait for query and
+drain credits and 39% for reorder slots.
 
 Timing
 ~~~~~~
