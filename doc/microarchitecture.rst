@@ -671,8 +671,8 @@ Full design
 
 With the append path connected, every job of the throughput runs reads its source
 token, writes it and takes it by bypass. ``make perf`` then measures the following.
-Only the n = 1 row of the 128-token jobs has been measured since append slots are
-freed at the K of the last appended token. The other rows were measured while a
+Only the two n = 1 rows of the 128-token jobs have been measured since append
+slots are freed at the K of the last appended token. The other rows were measured while a
 slot was held until the job's ``job_end``.
 
 .. list-table:: Read rate of the full design, tokens per cycle
@@ -699,6 +699,11 @@ slot was held until the job's ``job_end``.
      - 0.648
      - 0.75
      - ``perf_short_jobs_n1``
+   * - the same, with whole bursts on the R channel
+     - ROWS=8
+     - 0.591
+     - 0.75
+     - ``perf_short_jobs_n1_whole``
    * - 256 back-to-back 128-token jobs, n = 4
      - ROWS=32
      - 0.345
