@@ -671,9 +671,9 @@ Full design
 
 With the append path connected, every job of the throughput runs reads its source
 token, writes it and takes it by bypass. ``make perf`` then measures the following.
-Only the two n = 1 rows of the 128-token jobs have been measured since append
-slots are freed at the K of the last appended token. The other rows were measured while a
-slot was held until the job's ``job_end``.
+The n = 1 rows were measured with append slots freed at the K of the last
+appended token, on the ROWS=8 build only. The n = 4 rows were measured while a slot
+was held until the job's ``job_end`` and have not been run since.
 
 .. list-table:: Read rate of the full design, tokens per cycle
    :header-rows: 1
@@ -685,7 +685,7 @@ slot was held until the job's ``job_end``.
      - Target
      - Test in ``make perf``
    * - decode batch, 64 sequences, 1K to 32K, n = 1
-     - ROWS=8, ROWS=32
+     - ROWS=8
      - 0.797
      - 0.90
      - ``perf_decode_batch_n1``
@@ -711,7 +711,9 @@ slot was held until the job's ``job_end``.
      - ``perf_short_jobs_n4``
 
 The decode batch is nearly unchanged from the fetch path alone, because one
-appended token per job is a small part of its long contexts.
+appended token per job is a small part of its long contexts. Its append account
+shows one or two slots taken in 95% of the cycles and no cycle in which the
+scheduler waited for a slot.
 
 An append job holds an append slot from the issue of its first partition, and the
 scheduler issues no such partition while the four slots are taken. While a slot
