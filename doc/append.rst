@@ -92,7 +92,9 @@ The bypass buffer holds the quantized K and V of every slot as 32-byte quarters 
 flops (4 slots x 4 tokens x 2 x 4 quarters, 32 kbit). The lookups on
 ``bza_bypass_if`` are combinational, which the token merge relies on: ``k_ready``,
 ``k_data``, ``k_scale`` and ``v_scale`` follow ``k_job`` and ``k_index`` in the
-same cycle, and ``v_data`` follows ``v_job`` and ``v_index``. A token becomes ready
+same cycle, and ``v_data`` follows ``v_job`` and ``v_index``. The merge asserts
+``k_take`` in the cycle in which it samples ``k_data`` and ``v_take`` in the cycle
+in which it samples ``v_data``. A token becomes ready
 when its last V quarter is written, which is after its page scales are set. The
 write stage reads its data beats from the same buffer, so memory and compute see
 the same bytes.
@@ -146,8 +148,34 @@ writes complete.
 ``append_done`` is pulsed for every taken job once the write stage has passed it
 and it has no burst outstanding, and for a failed job only after its release. It
 carries ``append_committed`` (the job did not fail) and the saturation count of the
-bursts that were sent. A slot is freed when ``append_done`` has been sent, the
-job's ``job_end`` has been seen and every read of the job has been answered.
+bursts that were sent.
+
+Slot freeing
+------------
+
+A slot is freed when all of the following hold:
+
+* ``append_done`` has been sent, so every write of the job has been answered, or
+  the job has failed and released its ranges;
+* every read of the job has been answered;
+* the token merge has taken the K of the job's last appended token (``k_take``
+  with ``k_index`` = n - 1), or the job's ``job_end`` has been seen.
+
+The merge takes the appended tokens in order, and the V of each is pulled a fixed
+number of cycles after its K, whether or not the job is killed meanwhile. The V
+of a freed slot's last token is therefore still owed for a few cycles. The slot
+keeps the owed job and index, answers V lookups of that job from its buffer, and
+does not start quantizing a newly taken job until the owed V has been pulled
+(``v_take`` with the owed job and index). A new job reads its block-table line
+and its source before it quantizes, which normally takes longer than the owed
+pull. The ``job_end`` case
+covers a job that is killed or faulted before the merge reaches its tokens. What
+outlives the slot is kept elsewhere: the job queue keeps the kill and dependency
+bits, and the committed flag and the saturation count have gone out on
+``append_done``. A kill that arrives after the slot is freed changes nothing in the
+append path, because the append has already reported its outcome. The job number
+of a freed slot is not reused before the job's record is written, which needs
+``job_end``, so a late ``job_end`` never matches a younger job in the same slot.
 
 Ports
 -----
@@ -206,7 +234,9 @@ Timing
 The append path and the write tracker are each synthesized alone with the stock
 OpenROAD flow for ASAP7 and timed before placement at the slow corner, with the
 3.0 ns clock and external delays of 20% of the period on inputs and outputs.
-Neither build has a path with negative slack.
+Neither build has a path with negative slack. The append build below was
+synthesized before slots were freed at the K of the last appended token, which
+added the owed-V state of each slot, and has not been run since.
 
 .. list-table::
    :header-rows: 1
