@@ -106,7 +106,8 @@ module bza_append_account
     input logic ask,
     input logic [JOB_W-1:0] ask_job,
     input logic [BYPASS_JOBS-1:0] free,
-    input logic [JOB_W-1:0] free_job[BYPASS_JOBS]
+    input logic [JOB_W-1:0] free_job[BYPASS_JOBS],
+    input logic [BYPASS_JOBS-1:0] ended
 );
 
   // events, numbered as in fetch_account.h
@@ -140,7 +141,7 @@ module bza_append_account
       end
       for (int slot = 0; slot < BYPASS_JOBS; slot++) begin
         if (free[slot]) begin
-          bza_append_event(EVENT_FREE, int'(free_job[slot]), 0);
+          bza_append_event(EVENT_FREE, int'(free_job[slot]), int'(ended[slot]));
         end
       end
     end
@@ -167,5 +168,6 @@ bind bza_top bza_append_account u_append_account (
          && LEN_W'(fetch.u_merge.blk.pos) == fetch.u_merge.blk.mask_base),
     .ask_job(fetch.u_merge.blk.job),
     .free(append.free_now),
-    .free_job('{append.info[0].job, append.info[1].job, append.info[2].job, append.info[3].job})
+    .free_job('{append.info[0].job, append.info[1].job, append.info[2].job, append.info[3].job}),
+    .ended(append.ended)
 );

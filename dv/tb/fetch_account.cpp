@@ -78,6 +78,7 @@ void FetchReports::append_event(int kind, int job, int value) {
         return;
       }
       freed_++;
+      if (!value) freed_before_end_++;
       lifetime_sum_ += now - entry.take;
       len_sum_ += entry.len;
       if (entry.ready) {
@@ -104,9 +105,10 @@ void FetchReports::print_append() const {
   auto mean = [](uint64_t sum, uint64_t count) { return count ? static_cast<double>(sum) / count : 0.0; };
   const double cycles = static_cast<double>(std::max<uint64_t>(append_cycles_, 1));
   const double lifetime = mean(lifetime_sum_, freed_);
-  printf("  append slots: %llu jobs freed, slot held %.1f cycles from take to free, %.1f tokens per job, "
+  printf("  append slots: %llu jobs freed (%llu before their job ended), slot held %.1f cycles from take to free, %.1f tokens per job, "
          "bound %d x tokens / lifetime = %.3f tokens per cycle\n",
-         static_cast<unsigned long long>(freed_), lifetime, mean(len_sum_, freed_), kSlots,
+         static_cast<unsigned long long>(freed_), static_cast<unsigned long long>(freed_before_end_), lifetime,
+         mean(len_sum_, freed_), kSlots,
          lifetime > 0 ? kSlots * mean(len_sum_, freed_) / lifetime : 0.0);
   printf("  append slots taken, share of %llu cycles:", static_cast<unsigned long long>(append_cycles_));
   for (int n = 0; n <= kSlots; n++) printf(" %d: %.1f%%", n, 100.0 * static_cast<double>(occupancy_[n]) / cycles);

@@ -25,6 +25,10 @@ class FetchReports {
   void append_event(int kind, int job, int value);
   void print_append() const;
 
+  // slots freed, and of those the ones freed before their job's job_end
+  uint64_t append_freed() const { return freed_; }
+  uint64_t append_freed_before_end() const { return freed_before_end_; }
+
  private:
   static constexpr int kSlots = 4;
   static constexpr int kJobs = 64;
@@ -43,6 +47,7 @@ class FetchReports {
   uint64_t held_ = 0;
   std::array<AppendJob, kJobs> jobs_{};
   uint64_t freed_ = 0;
+  uint64_t freed_before_end_ = 0;
   uint64_t lifetime_sum_ = 0;
   uint64_t len_sum_ = 0;
   uint64_t ready_jobs_ = 0;
