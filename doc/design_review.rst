@@ -185,3 +185,53 @@ design before the append path was released.
      - The specification now says that reads made before the mark stand, and that
        a marked job never reads a range that the failed append reserved.
      - ``order_dependency_after_commit``, ``order_range_write_in_flight``
+   * - DR18
+     - An append slot that is freed once the token merge has taken its last K
+       token still owes that token's V pull. With L = n = 1 the pull can come
+       before the append's write responses, so a rule that waits for the pull
+       after the free would wait for ever and hold the slot's next job.
+     - high
+     - The V of the last appended token is marked owed at its K take, whenever the
+       slot is freed, and cleared at its V pull. Quantization into a slot waits
+       for no owed V, and the V lookup also matches the owed job.
+       ``a_owed_kept`` and ``a_v_take`` in ``bza_append_chk``.
+     - ``hazard_first_token_appends_max_write_latency``,
+       ``append_slots_recycled``
+   * - DR19
+     - If the K take were the cycle in which the merge looks up a token, a lookup
+       while ``k_ready`` is low, or a token replaced by a kill token, would count
+       as taken, and no V pull would ever follow.
+     - high
+     - ``k_take`` is the cycle in which the merge sends the token as a data token.
+       Every data token is followed by exactly one V pull.
+     - ``hazard_first_token_nan_source``, ``hazard_first_token_abort_sweep``
+   * - DR20
+     - A change of the write-back unit that retires a split job's last partition
+       from a combine set was worked through: a kill of the last partition
+       before its drain, or an abort before the last partition is issued, leaves
+       the set without a retirement pulse or never frees it. A drain waiting
+       for a set that only frees after its job's output writes can close a wait
+       loop through the reorder buffers.
+     - high
+     - The change was not taken into the design. A later combiner must release
+       its set on a kill at any stage and must not make a drain wait for a set.
+     - ``hazard_split_last_beat_error``, ``hazard_abort_long_split_issue``,
+       ``hazard_long_combine_one``, ``hazard_long_combine_two``
+   * - DR21
+     - One combine reads through one metadata requester, which the hub serves at
+       one beat per cycle, and merges one beat per cycle, so no read window can
+       reach 1.5 beats per cycle. A window of 12 scratch bursts with the job
+       queue's 4 takes every metadata response region.
+     - medium
+     - Open. The combine needs a second response path and a two-beat merge, and
+       its window must leave regions for the walker, the query loader and the
+       append path while they have work. The rate is a known issue.
+     - ``combine_read_rate``, ``combine_beside_decode_short``
+   * - DR22
+     - Two jobs whose scratch areas overlap: one job's partials can land between
+       another job's partial writes and its combine reads, and the write tracker
+       holds no scratch range.
+     - medium
+     - The specification makes scratch areas of jobs in the job table exclusive
+       and gives undefined data otherwise.
+     - none (a software rule)
