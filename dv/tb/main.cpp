@@ -1,4 +1,5 @@
 #include <fcntl.h>
+#include <poll.h>
 #include <signal.h>
 #include <spawn.h>
 #include <sys/resource.h>
@@ -8,11 +9,13 @@
 
 #include <cerrno>
 #include <chrono>
+#include <condition_variable>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
 #include <map>
+#include <mutex>
 #include <sstream>
 #include <string>
 #include <thread>
@@ -42,6 +45,7 @@ struct Args {
   std::string rows8_binary;
   std::string log_dir = "build/tb/logs";
   std::string numerics_dir = "build/tb/numerics";
+  std::string coverage_dir;
   uint64_t seed = 0;
   bool seed_given = false;
   int jobs = 0;
@@ -78,6 +82,8 @@ Args parse(int argc, char **argv) {
       args.log_dir = value;
     } else if (plusarg(arg, "numerics", &value)) {
       args.numerics_dir = value;
+    } else if (plusarg(arg, "coverage", &value)) {
+      args.coverage_dir = value;
     } else if (plusarg(arg, "jobs", &value)) {
       args.jobs = std::atoi(value.c_str());
     } else if (plusarg(arg, "timeout", &value)) {
@@ -189,6 +195,10 @@ std::map<std::string, std::string> read_known(const std::string &path) {
   return known;
 }
 
+std::string written_data(const std::string &data, const std::string &test) {
+  return data.substr(0, data.size() - 4) + "_" + test + ".dat";
+}
+
 std::string last_result(const std::string &log) {
   std::ifstream file(log);
   std::string line;
@@ -199,9 +209,11 @@ std::string last_result(const std::string &log) {
 }
 
 // GNU make job server client. The harness holds one slot of its own, so the first test needs
-// no token and every further test takes one byte from the server until it ends. A pipe
-// server is opened again through /proc so that the non-blocking reads change only this
-// process's file description, not the one make shares with its other jobs.
+// no token, and every further test takes one byte from the server until it ends. A thread
+// waits on the server while the runner has tests to start, as make itself does, so that the
+// harness is not left behind the sub-makes that block on it. A pipe server is opened again
+// through /proc so that the non-blocking reads change only this process's file description,
+// not the one make shares with its other jobs.
 class JobServer {
  public:
   JobServer() {
@@ -216,52 +228,132 @@ class JobServer {
     if (auth.rfind("fifo:", 0) == 0) {
       fd_ = open(auth.substr(5).c_str(), O_RDWR | O_NONBLOCK | O_CLOEXEC);
       write_fd_ = fd_;
+    } else {
+      int read_end = -1;
+      int write_end = -1;
+      if (std::sscanf(auth.c_str(), "%d,%d", &read_end, &write_end) != 2) return;
+      if (fcntl(read_end, F_GETFD) < 0 || fcntl(write_end, F_GETFD) < 0) return;
+      fd_ = open(("/proc/self/fd/" + std::to_string(read_end)).c_str(), O_RDONLY | O_NONBLOCK | O_CLOEXEC);
+      write_fd_ = write_end;
+    }
+    if (fd_ < 0) return;
+    if (pipe2(stop_, O_CLOEXEC | O_NONBLOCK) != 0) {
+      close(fd_);
+      fd_ = -1;
       return;
     }
-    int read_end = -1;
-    int write_end = -1;
-    if (std::sscanf(auth.c_str(), "%d,%d", &read_end, &write_end) != 2) return;
-    if (fcntl(read_end, F_GETFD) < 0 || fcntl(write_end, F_GETFD) < 0) return;
-    fd_ = open(("/proc/self/fd/" + std::to_string(read_end)).c_str(), O_RDONLY | O_NONBLOCK | O_CLOEXEC);
-    write_fd_ = write_end;
+    reader_ = std::thread([this] { read_tokens(); });
   }
 
   ~JobServer() {
-    while (!tokens_.empty()) release();
+    if (!active()) return;
+    {
+      std::lock_guard<std::mutex> lock(mutex_);
+      stopping_ = true;
+    }
+    wanted_changed_.notify_all();
+    const char stop = 0;
+    while (write(stop_[1], &stop, 1) < 0 && errno == EINTR) {
+    }
+    reader_.join();
+    for (const char token : waiting_) give_back(token);
+    for (const char token : held_) give_back(token);
+    close(stop_[0]);
+    close(stop_[1]);
+    if (fd_ != write_fd_) close(fd_);
   }
 
   bool active() const { return fd_ >= 0; }
 
-  // own slot first, then a free token
+  // tokens that the runner could use now, beyond those it holds
+  void want(int count) {
+    {
+      std::lock_guard<std::mutex> lock(mutex_);
+      wanted_ = std::max(count, 0);
+      while (static_cast<int>(waiting_.size()) > wanted_) {
+        give_back(waiting_.back());
+        waiting_.pop_back();
+      }
+    }
+    wanted_changed_.notify_all();
+  }
+
+  // own slot first, then a token the thread has taken
   bool acquire() {
     if (!own_taken_) {
       own_taken_ = true;
       return true;
     }
     if (!active()) return true;
-    char token = 0;
-    if (read(fd_, &token, 1) != 1) return false;
-    tokens_.push_back(token);
+    std::lock_guard<std::mutex> lock(mutex_);
+    if (waiting_.empty()) return false;
+    held_.push_back(waiting_.back());
+    waiting_.pop_back();
     return true;
   }
 
   void release() {
-    if (!active()) return;
-    if (!tokens_.empty()) {
-      const char token = tokens_.back();
-      tokens_.pop_back();
-      while (write(write_fd_, &token, 1) < 0 && errno == EINTR) {
-      }
+    if (!held_.empty()) {
+      give_back(held_.back());
+      held_.pop_back();
       return;
     }
     own_taken_ = false;
   }
 
+  // waits up to the given time for a token to arrive
+  void wait(std::chrono::milliseconds limit) {
+    std::unique_lock<std::mutex> lock(mutex_);
+    arrived_.wait_for(lock, limit, [this] { return !waiting_.empty(); });
+  }
+
  private:
+  void give_back(char token) {
+    while (write(write_fd_, &token, 1) < 0 && errno == EINTR) {
+    }
+  }
+
+  void read_tokens() {
+    for (;;) {
+      {
+        std::unique_lock<std::mutex> lock(mutex_);
+        wanted_changed_.wait(lock, [this] { return stopping_ || static_cast<int>(waiting_.size()) < wanted_; });
+        if (stopping_) return;
+      }
+      pollfd fds[2] = {{fd_, POLLIN, 0}, {stop_[0], POLLIN, 0}};
+      if (poll(fds, 2, -1) < 0) {
+        if (errno == EINTR) continue;
+        return;
+      }
+      if (fds[1].revents != 0) return;
+      if ((fds[0].revents & POLLIN) == 0) {
+        if (fds[0].revents != 0) return;
+        continue;
+      }
+      char token = 0;
+      if (read(fd_, &token, 1) != 1) continue;
+      std::lock_guard<std::mutex> lock(mutex_);
+      if (stopping_ || static_cast<int>(waiting_.size()) >= wanted_) {
+        give_back(token);
+        continue;
+      }
+      waiting_.push_back(token);
+      arrived_.notify_all();
+    }
+  }
+
   int fd_ = -1;
   int write_fd_ = -1;
+  int stop_[2] = {-1, -1};
   bool own_taken_ = false;
-  std::vector<char> tokens_;
+  std::vector<char> held_;
+  std::mutex mutex_;
+  std::condition_variable wanted_changed_;
+  std::condition_variable arrived_;
+  std::vector<char> waiting_;
+  int wanted_ = 0;
+  bool stopping_ = false;
+  std::thread reader_;
 };
 
 struct Child {
@@ -269,6 +361,7 @@ struct Child {
   size_t entry;
   std::chrono::steady_clock::time_point start;
   std::string log;
+  std::string data;
 };
 
 int run_list(const Args &args) {
@@ -281,6 +374,7 @@ int run_list(const Args &args) {
   mkdir("build", 0755);
   mkdir("build/tb", 0755);
   mkdir(args.log_dir.c_str(), 0755);
+  if (!args.coverage_dir.empty()) mkdir(args.coverage_dir.c_str(), 0755);
 
   std::string self(4096, '\0');
   const ssize_t length = readlink("/proc/self/exe", self.data(), self.size() - 1);
@@ -303,10 +397,20 @@ int run_list(const Args &args) {
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
       const std::string run = entry.seed.empty() ? entry.name : entry.name + "." + entry.seed;
       const std::string log = args.log_dir + "/" + run + "." + build + ".log";
+
+      // A model built with coverage writes its data file when the test ends, with the
+      // test's name added to the given name. The data goes beside the log unless
+      // +coverage names a folder, and a stale file is removed so that it is never taken
+      // for the data of this run.
+      const std::string data = (args.coverage_dir.empty() ? args.log_dir : args.coverage_dir) + "/" + run +
+                               "." + build + ".dat";
+      unlink(data.c_str());
+      unlink(written_data(data, entry.name).c_str());
       std::vector<std::string> child_args = {binary, "+test=" + entry.name, "+verilator+rand+reset+2",
                                              "+numerics=" + args.numerics_dir};
       if (!entry.seed.empty()) child_args.push_back("+seed=" + entry.seed);
       for (const auto &option : args.forward) child_args.push_back(option);
+      child_args.push_back("+verilator+coverage+file+" + data);
       std::vector<char *> argv;
       for (auto &arg : child_args) argv.push_back(arg.data());
       argv.push_back(nullptr);
@@ -319,11 +423,13 @@ int run_list(const Args &args) {
         lines[next] = "FAIL  " + entry.name + " [" + build + "]: cannot start " + binary;
         slots.release();
       } else {
-        running.push_back(Child{pid, next, std::chrono::steady_clock::now(), log});
+        running.push_back(Child{pid, next, std::chrono::steady_clock::now(), log, data});
       }
       posix_spawn_file_actions_destroy(&actions);
       next++;
     }
+    const int room = std::max(jobs, 1) - static_cast<int>(running.size());
+    slots.want(std::min(room, static_cast<int>(entries.size() - next)));
 
     for (size_t i = 0; i < running.size();) {
       Child &child = running[i];
@@ -347,6 +453,11 @@ int run_list(const Args &args) {
       } else {
         result = last_result(child.log);
         pass = WIFEXITED(status) && WEXITSTATUS(status) == 0 && result == "PASS";
+        const bool has_data = rename(written_data(child.data, entry.name).c_str(), child.data.c_str()) == 0;
+        if (pass && !has_data && !args.coverage_dir.empty()) {
+          pass = false;
+          result = "no coverage data in " + child.data;
+        }
         if (result.empty())
           result = WIFSIGNALED(status) ? "crashed with signal " + std::to_string(WTERMSIG(status))
                                        : "ended without a result";
@@ -375,7 +486,7 @@ int run_list(const Args &args) {
       running.erase(running.begin() + i);
       slots.release();
     }
-    if (!running.empty()) std::this_thread::sleep_for(std::chrono::milliseconds(20));
+    if (!running.empty()) slots.wait(std::chrono::milliseconds(20));
   }
   for (size_t i = 0; i < entries.size(); i++)
     if (!lines[i].empty()) {
@@ -403,7 +514,9 @@ int main(int argc, char **argv) {
   }
   if (!args.test.empty()) return run_one(args, argc, argv);
   if (!args.list.empty()) return run_list(args);
-  fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+trace] | +list=FILE [+known=FILE] [+rows8=BINARY] [+jobs=N]\n",
+  fprintf(stderr,
+          "usage: %s +test=NAME [+seed=N] [+trace] | +list=FILE [+known=FILE] [+rows8=BINARY] [+jobs=N]"
+          " [+coverage=DIR]\n",
           argv[0]);
   return 2;
 }
