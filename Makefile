@@ -30,13 +30,16 @@ endif
 
 all: ci
 
+# coverage: line and branch coverage of rtl/ and the test plan's cover points
+include dv/coverage/coverage.mk
+
 # one job pool for the whole test command, long chains first
 # The mutant copy is laid out before the pool starts. Make starts the jobs that become ready
 # only after it has gone through every goal, so the proofs would otherwise start last.
 ci:
 	@dv/mutants/run.sh prepare
 	@TOP_FIRST=1 $(MAKE) --no-print-directory -j$(JOBS) --output-sync=target MUTANT_PREPARED=1 \
-	  tb-test mutants-equiv elab unit mutants lint model-test numerics formal
+	  tb-test mutants-equiv elab unit mutants lint model-test numerics formal coverage
 
 # lint: every shipped build through Verilator and slang
 lint: $(addprefix lint-rows,$(SHIPPED_ROWS))
@@ -60,15 +63,17 @@ elab:
 
 # unit testbenches: dv/unit/NAME/files.f lists the sources, tb_NAME is the top
 # Verilator only writes the C++ here, and the compile runs in a sub-make that takes its jobs
-# from the caller's pool.
+# from the caller's pool. Each run writes its coverage data beside its model.
 define unit_rule
-$(BUILD)/unit/$(1)/tb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
+$(BUILD)/unit/$(1)/tb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES) $(COV_DEPS)
 	@mkdir -p $$(@D)
-	@$(VERILATOR) --cc --exe --main $(VFLAGS_COMMON) rtl/lint.vlt -Mdir $$(@D) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o tb_$(1) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+	@$(VERILATOR) --cc --exe --main $(VFLAGS_COMMON) rtl/lint.vlt $(COV_VFLAGS) -Mdir $$(@D) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o tb_$(1) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 	@$(MAKE) --no-print-directory -C $$(@D) -f Vtb_$(1).mk $(UNIT_OPT) >> $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 
 unit-$(1): $(BUILD)/unit/$(1)/tb_$(1)
-	$(BUILD)/unit/$(1)/tb_$(1) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
+	@rm -f $(BUILD)/unit/$(1)/coverage.dat
+	$(BUILD)/unit/$(1)/tb_$(1) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) \
+	  +verilator+coverage+file+$(BUILD)/unit/$(1)/coverage.dat
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
@@ -294,6 +299,3 @@ $(BUILD)/synth/%/box/box.lib:
 	  openroad -exit -no_init syn/box_model.tcl > $(BUILD)/synth/$*/box.log 2>&1 \
 	  || { tail -20 $(BUILD)/synth/$*/box.log; rm -f $@; exit 1; }
 	@grep "^box:" $(BUILD)/synth/$*/box.log
-
-# coverage: line and branch coverage of rtl/ and the test plan's cover points
-include dv/coverage/coverage.mk

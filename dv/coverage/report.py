@@ -7,6 +7,7 @@ import subprocess
 import sys
 
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01']*)")
+RECORD = re.compile(r"^C '.*' \d+$")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)")
 
 
@@ -14,17 +15,29 @@ def fields(record):
     return dict(FIELD.findall(record))
 
 
-def passing(logs):
-    # a log is NAME.BUILD.log, and its run wrote BUILD_NAME.dat
-    runs = []
+def passing(logs, data):
+    # a top-level test that passed wrote NAME.BUILD.dat beside its log NAME.BUILD.log
+    runs = {}
     for log in sorted(logs.glob("*.log")):
         results = [line for line in log.read_text(errors="replace").splitlines() if line.startswith("RESULT ")]
         if results and results[-1] == "RESULT PASS":
-            name, build = log.name.split(".")[:2]
-            runs.append(f"{build}_{name}")
+            runs[log.stem] = data / f"{log.stem}.dat"
         else:
             print(f"coverage: {log.name} did not pass, its data is left out")
     return runs
+
+
+def check(path):
+    # a data file is its header line, then one record and count per line
+    lines = path.read_text(errors="replace").splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        return "has no coverage header"
+    for number, line in enumerate(lines[1:], 2):
+        if not RECORD.match(line):
+            return f"cannot be read at line {number}"
+    if len(lines) < 2:
+        return "holds no records"
+    return None
 
 
 def normalize(source, target):
@@ -39,14 +52,14 @@ def normalize(source, target):
 
 def summary(dat):
     result = subprocess.run(["verilator_coverage", "--report", "summary", str(dat)],
-                            capture_output=True, text=True, check=True)
+                            capture_output=True, text=True)
     counts = {}
     for line in result.stdout.splitlines():
         match = SUMMARY.match(line)
         if match:
             counts[match.group(1)] = (int(match.group(2)), int(match.group(3)))
     if set(counts) != {"line", "branch"}:
-        sys.exit(f"coverage: no line and branch summary for {dat}:\n{result.stdout}{result.stderr}")
+        sys.exit(f"coverage: FAIL no line and branch summary for {dat}:\n{result.stdout}{result.stderr}")
     return counts
 
 
@@ -56,36 +69,49 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True, type=pathlib.Path)
-    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--logs", required=True, type=pathlib.Path)
+    parser.add_argument("--data", required=True, type=pathlib.Path)
+    parser.add_argument("--unit-data", nargs="*", default=[], type=pathlib.Path)
     parser.add_argument("--points", required=True, type=pathlib.Path)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--work", required=True, type=pathlib.Path)
     args = parser.parse_args()
 
-    data = args.build / "dat"
-    inputs = [data / f"{run}.dat" for run in passing(args.build / "logs")]
-    inputs += [data / f"unit_{name}.dat" for name in args.units]
-    missing = [str(path) for path in inputs if not path.exists()]
-    if missing:
-        sys.exit("coverage: missing data files: " + " ".join(missing))
+    if not args.logs.is_dir() or not any(args.logs.glob("*.log")):
+        sys.exit(f"coverage: FAIL no top-level test logs in {args.logs}")
+    inputs = passing(args.logs, args.data)
+    for path in args.unit_data:
+        inputs[f"unit_{path.parent.name}"] = path
     if not inputs:
-        sys.exit("coverage: no data files")
+        sys.exit("coverage: FAIL no data files")
+    broken = []
+    for run, path in sorted(inputs.items()):
+        problem = "is missing" if not path.is_file() else check(path)
+        if problem:
+            broken.append(f"{path} ({run}) {problem}")
+    if broken:
+        sys.exit("coverage: FAIL data files that cannot be used:\n  " + "\n  ".join(broken))
+    print(f"coverage: data of {len(inputs)} runs")
 
     # normalize, then merge with verilator_coverage
-    plain = args.build / "plain"
+    args.work.mkdir(parents=True, exist_ok=True)
+    plain = args.work / "plain"
     plain.mkdir(exist_ok=True)
     for old in plain.glob("*.dat"):
         old.unlink()
     hits = {}
-    for path in inputs:
-        normalize(path, plain / path.name)
+    for run, path in inputs.items():
+        normalize(path, plain / f"{run}.dat")
         for line in open(path, errors="replace"):
             if "\x01t\x02user" in line and not line.endswith(" 0\n"):
                 name = fields(line.rsplit(" ", 1)[0]).get("o", "")
-                hits.setdefault(name, []).append(path.stem.split("_", 1)[1])
-    merged = args.build / "merged.dat"
-    subprocess.run(["verilator_coverage", "--write", str(merged)] + sorted(str(p) for p in plain.glob("*.dat")),
-                   check=True)
+                hits.setdefault(name, []).append(run)
+    merged = args.work / "merged.dat"
+    merged.unlink(missing_ok=True)
+    result = subprocess.run(["verilator_coverage", "--write", str(merged)] + sorted(str(p) for p in plain.glob("*.dat")),
+                            capture_output=True, text=True)
+    if result.returncode != 0 or not merged.is_file():
+        sys.exit(f"coverage: FAIL verilator_coverage could not merge the data:\n{result.stdout}{result.stderr}")
 
     # split the rtl records by unit
     header = []
@@ -108,9 +134,9 @@ def main():
         unit = parts[1] if len(parts) > 2 else "top"
         units.setdefault(unit, []).append(line)
     if not units:
-        sys.exit("coverage: no rtl records in the merged data")
+        sys.exit("coverage: FAIL no rtl records in the merged data")
 
-    split = args.build / "units"
+    split = args.work / "units"
     split.mkdir(exist_ok=True)
     every = split / "rtl.dat"
     every.write_text("".join(header) + "".join(line for lines in units.values() for line in lines))

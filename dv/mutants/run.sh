@@ -40,7 +40,7 @@ run_one() {
     local run=(make -s "$test" BUILD=build)
     if [[ $test == tb:* ]]; then
       binary=build/tb/rows8/Vbza_top
-      run=("$binary" "+test=${test#tb:}" +verilator+rand+reset+2)
+      run=("$binary" "+test=${test#tb:}" +verilator+rand+reset+2 +verilator+coverage+file+build/coverage.dat)
     fi
     (cd "$copy" && make -s "$binary" BUILD=build > build.log 2>&1)
     if [ -x "$copy/$binary" ]; then

@@ -3,13 +3,18 @@ TB_BUILD ?= build/tb
 TB_TRACE ?=
 TB_JOBS ?= $(shell nproc)
 TB_CASES ?= dv/tests/cases
+TB_COVERAGE ?= $(TB_BUILD)/coverage
 VERILATOR ?= verilator
+
+ifndef COV_VFLAGS
+include dv/coverage/coverage.mk
+endif
 
 TB_RTL_F := rtl/bza.f
 TB_SVA := dv/sva/bza_axil_chk.sv dv/sva/bza_axi_rd_chk.sv dv/sva/bza_axi_wr_chk.sv dv/sva/bza_top_bind.sv \
   dv/sva/bza_fetch_account.sv
 TB_SRCS := $(wildcard dv/tb/*.cpp)
-TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_SVA) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_SVA) $(COV_DEPS) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
 # the reference model's own tools have a main and are left out
 TB_MODEL_SRCS := $(shell grep -L 'int main' $(wildcard dv/model/*.cpp))
@@ -20,7 +25,7 @@ TB_RTL_ARGS := -f $(TB_RTL_F) -f rtl/bza_chk.f
 
 TB_VFLAGS := --cc --exe --timing --assert -Wall -Wno-fatal --unroll-count 4 \
   --x-assign unique --x-initial unique $(if $(TB_TRACE),--trace-fst) -O2 --top-module bza_top \
-  -CFLAGS -I$(abspath dv/tb)
+  $(COV_VFLAGS) -CFLAGS -I$(abspath dv/tb)
 
 # C++ optimisation of the model, passed to the makefile that Verilator writes. At -O1 the
 # compile takes a fifth of the -O2 time and the tests run about a tenth slower.
@@ -50,11 +55,15 @@ $(TB_BUILD)/rows%/Vbza_top: $(TB_DEPS)
 
 tb-build: $(TB_BIN32) $(TB_BIN8)
 
+# The logs and coverage data of earlier runs are removed first, because the coverage report
+# takes every passing log of the folder with its data.
 tb-test: tb-build
-	+$(TB_BIN32) +list=$(TB_CASES)/ci.list $(TB_RUN_FLAGS)
+	@rm -rf $(TB_BUILD)/logs $(TB_COVERAGE)
+	@mkdir -p $(TB_BUILD)/logs $(TB_COVERAGE)
+	+$(TB_BIN32) +list=$(TB_CASES)/ci.list $(TB_RUN_FLAGS) +coverage=$(TB_COVERAGE)
 
 tb-perf: tb-build
-	$(TB_BIN32) +list=$(TB_CASES)/perf.list $(TB_RUN_FLAGS) +timeout=14400
+	$(TB_BIN32) +list=$(TB_CASES)/perf.list $(TB_RUN_FLAGS) +logs=$(TB_BUILD)/perf +timeout=14400
 
 tb-soak: tb-build
 	$(TB_BIN32) +list=$(TB_CASES)/soak.list $(TB_RUN_FLAGS) +logs=$(TB_BUILD)/soak +timeout=3600
@@ -65,7 +74,8 @@ tb-run:
 	  TEST=$(TEST) ROWS=$(ROWS) SEED=$(SEED) tb-run
 else
 tb-run: $(TB_BUILD)/rows$(or $(ROWS),32)/Vbza_top
-	$< +test=$(TEST) +verilator+rand+reset+2 $(if $(SEED),+seed=$(SEED)) $(if $(TB_TRACE),+trace)
+	$< +test=$(TEST) +verilator+rand+reset+2 $(if $(SEED),+seed=$(SEED)) $(if $(TB_TRACE),+trace) \
+	  +verilator+coverage+file+$(TB_BUILD)/run.dat
 endif
 
 tb-clean:
