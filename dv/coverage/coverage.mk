@@ -3,7 +3,7 @@ COV_TARGET ?= 90
 
 # line and branch points and the test plan's cover points, in every model that the tests run on
 COV_VFLAGS := --coverage-line --coverage-user dv/coverage/waivers.vlt
-COV_DEPS := dv/coverage/waivers.vlt
+COV_DEPS := dv/coverage/waivers.vlt dv/coverage/coverage.mk
 
 COV_REPORT = $(PYTHON) dv/coverage/report.py --logs $(TB_BUILD)/logs --data $(TB_COVERAGE) \
   --unit-data $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/coverage.dat) \

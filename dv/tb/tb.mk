@@ -14,7 +14,7 @@ TB_RTL_F := rtl/bza.f
 TB_SVA := dv/sva/bza_axil_chk.sv dv/sva/bza_axi_rd_chk.sv dv/sva/bza_axi_wr_chk.sv dv/sva/bza_top_bind.sv \
   dv/sva/bza_fetch_account.sv dv/sva/bza_cover.sv dv/sva/bza_cover_bind.sv
 TB_SRCS := $(wildcard dv/tb/*.cpp)
-TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_SVA) $(COV_DEPS) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+TB_DEPS := dv/tb/tb.mk $(TB_SRCS) $(wildcard dv/tb/*.h) $(TB_SVA) $(COV_DEPS) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
 # the reference model's own tools have a main and are left out
 TB_MODEL_SRCS := $(shell grep -L 'int main' $(wildcard dv/model/*.cpp))
