@@ -3,38 +3,64 @@ Test plan
 
 The block is verified at the top level by the C++ Verilator harness in ``dv/tb``,
 which runs the tests of ``dv/tests/cases/ci.list`` against the transaction-level
-model, and by the unit testbenches in ``dv/unit``. Coverage of those runs is
-measured by ``make coverage``, and the functional cover points below must each be
-reached.
+model, and by the unit testbenches in ``dv/unit``. Every test runs on a model that
+also counts coverage, and the functional cover points below must each be reached.
+
+Continuous integration
+----------------------
+
+``make ci`` runs lint, elaboration, the unit and top-level tests, the reference-model
+self-tests, the numerics check, the formal proofs, the mutants and coverage from
+one make job pool of ``JOBS`` slots. The two top-level models are compiled first,
+beside the pool with half of ``JOBS`` each, and the unit models and the mutants
+wait for them. The harness holds one slot for its first test and takes a further
+slot from the make job server for every other test process that it starts. A
+thread of the harness waits on the job server whenever a test is ready to start,
+in the same way as the sub-makes of the mutant builds, so the top-level tests run
+beside the mutants. ``+jobs`` caps the processes of the harness. Each top-level
+test and each unit testbench runs once per ``make ci``, and the coverage report
+is made from the data of those runs.
+
+The mutant builds use the same rules and flags as the models of the tests, so
+their C++ is the same except for the mutated module, and ccache (in
+``build/ccache``) compiles only that module. The coverage data that a mutant run
+writes is discarded with its copy of the tree.
 
 Coverage
 --------
 
-``make coverage`` builds the harness at ROWS=8 and at ROWS=32 and every unit
-testbench with Verilator line and branch coverage (``--coverage-line``) and with the
-cover points (``--coverage-user``). It runs every test of the CI list once, on the
-ROWS=8 harness when the test fits that build and on the ROWS=32 harness otherwise,
-and every unit testbench with seed 1. The harness itself reports the smallest build
-of each test (``+tests``), so the split needs no list of its own. The data of the
-runs that passed is merged with ``verilator_coverage``. Tests that fail as known
-issues still run, but their data is left out.
+Every model that the tests run on is built with Verilator line and branch coverage
+(``--coverage-line``) and with the cover points (``--coverage-user``): the harness
+at ROWS=32 and at ROWS=8, and every unit testbench. Each test of the CI list runs
+on the build that the list gives it, and each unit testbench runs with seed 1. A
+top-level test writes its data file beside its log, and the harness fails a test
+that passes without leaving its data file. ``make coverage`` runs ``make tb-test``
+and ``make unit`` and then merges the data of the runs that passed with
+``verilator_coverage``. Tests that fail as known issues still run, but their data
+is left out. ``make coverage-report`` repeats the report on the data of the last
+runs.
 
 A line or branch point is counted once per module and source position, so it is
 covered when any instance of its module reaches it in any test or testbench, in
 either build. Only files under ``rtl/`` are counted, and the bound checkers are
 excluded. Every exclusion is made in ``dv/coverage/waivers.vlt`` with its reason.
-The target fails when the total line or branch coverage is below 90%, when a cover
-point of the table below is not hit, or when a test or testbench fails other than
-as a known issue.
+The report fails when:
 
-The figures below were measured by ``make coverage COV_PARALLEL=3 COV_JOBS=1
-COV_BUILD_JOBS=1``, which runs at most three processes at a time, on the design with
-the score and PV arrays built from row modules. Line points are Verilator's
+* the total line or branch coverage of ``rtl/`` is below 90%
+* a cover point of the table below is missing from the data or not hit
+* the data file of a passing test or of a unit testbench is missing or cannot be read
+* no top-level test log is found.
+
+A test or testbench that fails other than as a known issue fails ``make tb-test``
+or ``make unit``, and then no report is made.
+
+The figures below were measured by ``make coverage JOBS=4 -j4`` on the shared 8-core
+machine, at a load average of 20 to 40 from other jobs. Line points are Verilator's
 statement blocks, and branch points are the arms of every ``if`` and ``case``. The
-run passed, with all 34 cover points hit, in 19 minutes on the shared 8-core
-machine. It ran 78 top-level tests on the ROWS=8 harness and 13 on the ROWS=32
-harness. All passed except ``desc_read_error``, a known issue whose data is left
-out. ``counters_append`` was added to the list after this run.
+run passed, with all 34 cover points hit, in 30 minutes, the two top-level models
+and every unit model included. It ran the 94 lines of the CI list, 88 on the
+ROWS=32 harness and 6 on the ROWS=8 harness, all of which passed, and the 10 unit
+testbenches. The test processes of the harness used 24 minutes of CPU time.
 
 .. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
    :header-rows: 1
@@ -52,8 +78,8 @@ out. ``counters_append`` was added to the list after this run.
      - 227 of 227 (100%)
      - 99 of 102 (97.1%)
    * - fetch
-     - 89 of 90 (98.9%)
-     - 198 of 198 (100%)
+     - 90 of 91 (98.9%)
+     - 200 of 200 (100%)
    * - front
      - 161 of 161 (100%)
      - 200 of 200 (100%)
@@ -70,8 +96,8 @@ out. ``counters_append`` was added to the list after this run.
      - 474 of 474 (100%)
      - 382 of 382 (100%)
    * - total
-     - 1266 of 1269 (99.8%)
-     - 1460 of 1468 (99.5%)
+     - 1267 of 1270 (99.8%)
+     - 1462 of 1470 (99.5%)
 
 Cover points
 ------------
