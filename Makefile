@@ -295,5 +295,98 @@ $(BUILD)/synth/%/box/box.lib:
 	  || { tail -20 $(BUILD)/synth/$*/box.log; rm -f $@; exit 1; }
 	@grep "^box:" $(BUILD)/synth/$*/box.log
 
+# gate-level checks of the synthesized netlists
+# The harness runs nothing below 8 rows, and the flat top at 8 rows does not fit this
+# machine, so netlist-test runs the RTL top at 8 rows with the units of NETLIST_UNITS
+# replaced by their netlists. netlist-xreset starts the flat top at SYNTH_ROWS rows from X.
+NETLIST_ROWS := 8
+NETLIST_UNITS ?= front netlist-qload
+NETLIST_TEST ?= decode_one_token
+NETLIST_XRESET ?= top
+SYNTH_netlist-qload_TOP := bza_qload
+SYNTH_netlist-qload_PARAMS := ROWS $(NETLIST_ROWS)
+NETLIST_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*) $(SYNTH_MACRO_LIBS)
+NETLIST_MODELS := syn/models/fakeregfile_128x64.sv
+NETLIST_TB := $(BUILD)/netlist/tb/Vbza_top
+netlist_yosys = $(BUILD)/synth/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+netlist_flat = $(BUILD)/netlist/$(1)/netlist.v
+netlist_wrap = $(BUILD)/netlist/$(1)/wrap.sv
+NETLIST_RTL = $(filter-out $(foreach unit,$(NETLIST_UNITS),%/$(SYNTH_$(unit)_TOP).sv),$(SYNTH_FILES))
+NETLIST_CHK = $(filter-out $(foreach unit,$(NETLIST_UNITS),%/$(SYNTH_$(unit)_TOP)_chk.sv), \
+  $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza_chk.f))
+NETLIST_VFLAGS := --timescale 1ns/1ps -Wno-SPECIFYIGN -Wno-PINMISSING -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
+
+.PHONY: netlist-synth netlist-test netlist-xreset
+
+netlist-synth: $(addprefix netlist-synth-,$(sort $(NETLIST_UNITS) $(NETLIST_XRESET)))
+
+# the flow's synthesis step alone, because the timing report of the flat top needs more
+# than 11 GB. The netlist is flattened onto the library cells and its top renamed, so that
+# it can stand beside the RTL of its own submodules.
+netlist-synth-%:
+	@command -v openroad >/dev/null || { echo "netlist: openroad is not installed"; exit 1; }
+	@mkdir -p $(BUILD)/synth/$* $(BUILD)/netlist/$*
+	@echo "netlist: synthesize $(SYNTH_$*_TOP) $(SYNTH_$*_PARAMS)"
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top_config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/synth/$* PROJECT_ROOT=$(CURDIR) \
+	  SYNTH_TOP=$(SYNTH_$*_TOP) SYNTH_NAME=$* SYNTH_PARAMS="$(SYNTH_$*_PARAMS)" \
+	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" \
+	  SYNTH_BOX_MODULES= SYNTH_BOX_LIBS= SYNTH_BOX_LEFS= $(CURDIR)/$(call netlist_yosys,$*) \
+	  > $(BUILD)/netlist/$*/synth.log 2>&1 || { tail -20 $(BUILD)/netlist/$*/synth.log; exit 1; }
+	@test $(call netlist_flat,$*) -nt $(call netlist_yosys,$*) || { \
+	  echo "netlist: flatten $(SYNTH_$*_TOP)"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/netlist/$*/flatten.log -p "$(foreach lib,$(NETLIST_LIBS),read_liberty -lib $(lib);) \
+	    read_verilog $(call netlist_yosys,$*); hierarchy -check -top $(SYNTH_$*_TOP); setattr -mod -unset keep_hierarchy; flatten; \
+	    rename $(SYNTH_$*_TOP) $(SYNTH_$*_TOP)_netlist; stat; write_verilog -noattr $(call netlist_flat,$*)" \
+	  || { tail -20 $(BUILD)/netlist/$*/flatten.log; exit 1; }; }
+	@$(PYTHON) dv/netlist/netlist.py wrap --netlist $(call netlist_flat,$*) --netlist-top $(SYNTH_$*_TOP)_netlist \
+	  --rtl $(filter %/$(SYNTH_$*_TOP).sv,$(SYNTH_FILES)) --module $(SYNTH_$*_TOP) \
+	  --params $(SYNTH_$*_PARAMS) --out $(call netlist_wrap,$*)
+	@awk '/^ +[0-9]+ cells$$/ { cells = $$1 } END { print "netlist: " cells " cells" }' $(BUILD)/netlist/$*/flatten.log
+
+# the harness at 8 rows with the netlists in place of their units. Their own bound
+# checkers look at internal signals and are left out. The port checkers stay.
+$(NETLIST_TB): $(TB_DEPS) $(foreach unit,$(NETLIST_UNITS),$(call netlist_flat,$(unit)) $(call netlist_wrap,$(unit)))
+	@mkdir -p $(@D)
+	@echo "verilator bza_top ROWS=$(NETLIST_ROWS) with the netlists of $(NETLIST_UNITS)"
+	@$(VERILATOR) $(TB_VFLAGS) $(NETLIST_VFLAGS) -GROWS=$(NETLIST_ROWS) -CFLAGS -DBZA_ROWS=$(NETLIST_ROWS) \
+	  -Mdir $(@D) -o Vbza_top $(NETLIST_RTL) $(NETLIST_CHK) $(TB_SVA) \
+	  $(foreach unit,$(NETLIST_UNITS),$(call netlist_wrap,$(unit)) $(call netlist_flat,$(unit))) \
+	  $(NETLIST_MODELS) $(NETLIST_CELLS) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) $(TB_MODEL_FLAGS) \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(@D) -f Vbza_top.mk $(TB_OPT) -j$(JOBS) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+netlist-test: $(addprefix netlist-synth-,$(NETLIST_UNITS))
+	@$(MAKE) --no-print-directory $(NETLIST_TB)
+	@$(NETLIST_TB) +test=$(NETLIST_TEST) +verilator+rand+reset+2 > $(BUILD)/netlist/tb/$(NETLIST_TEST).log 2>&1; \
+	  status=$$?; tail -5 $(BUILD)/netlist/tb/$(NETLIST_TEST).log; \
+	  grep -q "RESULT PASS" $(BUILD)/netlist/tb/$(NETLIST_TEST).log && exit $$status || exit 1
+
+# the flat netlist in Icarus with the platform's cell models, every register from X. Only
+# the fan-in cone of the handshake outputs and the interrupt is kept, which leaves their
+# values as they are and makes the flat top fit in memory. Timing checks are left out,
+# because every delay of the cell models is zero.
+netlist-xreset: netlist-xreset-$(NETLIST_XRESET)
+
+netlist-xreset-%: netlist-synth-%
+	@echo "netlist: cone of the handshake outputs of $(SYNTH_$*_TOP)"
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/netlist/$*/cone.log -p "$(foreach lib,$(NETLIST_LIBS),read_liberty -lib $(lib);) \
+	  read_verilog $(call netlist_flat,$*); hierarchy -top $(SYNTH_$*_TOP)_netlist; \
+	  select -set keep o:*valid o:*ready o:*irq i:*; delete -port o:* @keep %d; opt_clean -purge; stat; \
+	  write_verilog -noattr $(BUILD)/netlist/$*/cone.v" || { tail -20 $(BUILD)/netlist/$*/cone.log; exit 1; }
+	@awk '/^ +[0-9]+ cells$$/ { cells = $$1 } END { print "netlist: " cells " cells in the cone" }' $(BUILD)/netlist/$*/cone.log
+	@$(PYTHON) dv/netlist/netlist.py xreset --netlist $(BUILD)/netlist/$*/cone.v --netlist-top $(SYNTH_$*_TOP)_netlist \
+	  $(if $(filter bza_top,$(SYNTH_$*_TOP)),--low) --out $(BUILD)/netlist/$*/xreset_tb.sv
+	@echo "netlist: icarus $(SYNTH_$*_TOP)"
+	@iverilog -g2012 -gno-specify -o $(BUILD)/netlist/$*/xreset.vvp -s xreset_tb $(BUILD)/netlist/$*/xreset_tb.sv \
+	  $(BUILD)/netlist/$*/cone.v $(NETLIST_MODELS) $(NETLIST_CELLS) > $(BUILD)/netlist/$*/iverilog.log 2>&1 \
+	  || { tail -20 $(BUILD)/netlist/$*/iverilog.log; exit 1; }
+	@vvp -n $(BUILD)/netlist/$*/xreset.vvp > $(BUILD)/netlist/$*/xreset.log 2>&1; \
+	  grep -E "^(X|HIGH) " $(BUILD)/netlist/$*/xreset.log | head -40; grep -E "^xreset:|^RESULT" $(BUILD)/netlist/$*/xreset.log; \
+	  grep -q "RESULT PASS" $(BUILD)/netlist/$*/xreset.log
+
 # coverage: line and branch coverage of rtl/ and the test plan's cover points
 include dv/coverage/coverage.mk
