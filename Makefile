@@ -305,6 +305,7 @@ NETLIST_TEST ?= decode_one_token
 NETLIST_XRESET ?= top
 SYNTH_netlist-qload_TOP := bza_qload
 SYNTH_netlist-qload_PARAMS := ROWS $(NETLIST_ROWS)
+SYNTH_netlist-wrarb_TOP := bza_wr_arb
 NETLIST_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 NETLIST_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*) $(SYNTH_MACRO_LIBS)

@@ -162,6 +162,46 @@ loader, softmax, write-back, fetch, front, scheduler, walker, append path and wr
 tracker) add up to 31,024,418 cells, 3,521,169 um\ :sup:`2` and 128 macros. Only the
 top-level write arbiter (2,197 cells in the 2-row top) is left out of that sum.
 
+Netlist checks
+--------------
+
+The netlist checks simulate synthesized netlists with the platform's RVT cell models
+(``verilog/stdcell/*RVT*.v`` and ``empty.v``) and the fakeregfile model of
+``syn/models``. ``make netlist-synth`` runs the flow's synthesis step for every
+netlist that the checks use, without the timing report, and ``dv/netlist``
+flattens each netlist onto the library cells and renames its top to
+``<module>_netlist``, so that it can stand beside the RTL of its own submodules.
+
+``make netlist-test`` runs one top-level test, ``NETLIST_TEST`` (by default
+``decode_one_token``, a decode job from the descriptor ring to its completion
+record), in the harness of ``dv/tb`` built at 8 rows. The units named in
+``NETLIST_UNITS`` (by default the front ``bza_front`` and the query loader
+``bza_qload`` at 8 rows) are replaced by their netlists, and the rest of the top is
+RTL. A wrapper takes the header of the RTL module and connects the interface members
+to the flattened ports of the netlist. The bound checkers of a replaced unit look
+at its internal signals and are left out, while the port checkers of ``dv/sva``
+stay. The scoreboard checks the job's record and output bytes as in every other
+test.
+
+The harness runs no test below 8 rows, because a decode job has 8 query rows, so
+the flat top at ``SYNTH_ROWS=2`` cannot run a job. A flat top at 8 rows would have
+about 8.7 million cells (six more PV and score rows at 871,659 cells each on the
+3.47 million of the 2-row top). Verilator took 20 minutes and 2.7 GB for the front
+and query loader netlists (109,216 cells) and the C++ compile another 33 minutes on
+two cores, so the flat top at 8 rows is out of reach on this machine.
+
+``make netlist-xreset`` simulates the flat top at ``SYNTH_ROWS`` rows
+(``NETLIST_XRESET``, by default ``top``) in Icarus, with every register and macro
+word at X. The inputs that are valids or readies are low and every other input is X.
+``rst_n`` is held low for 8 cycles and then high for 16. From the first clock edge
+in reset on, every ``valid`` and ``ready`` output of the AXI ports and the AXI4-Lite
+slave and ``irq`` must be low, and after reset they must be known. Before Icarus
+reads it, the netlist is cut to the fan-in cone of these outputs, which leaves
+their values unchanged. The full netlist with the cell models does not fit in
+memory (Icarus took about 3 KB per cell). Timing checks are compiled out, because
+every delay of the cell models is zero. ``make netlist-xreset-<build>`` runs the
+same check on the netlist of a unit build, where its outputs need only be known.
+
 Not synthesized
 ---------------
 
