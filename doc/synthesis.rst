@@ -155,7 +155,14 @@ under that limit stopped with an out-of-memory error) and passed under a 17 GB
 limit. The flat top and ``make synth-top-boxed`` were run before ``drain_valid_q``
 of ``bza_pv`` gave the free priority over the load and before the descriptor reader
 of the metadata hub took the error of its own beat (a 1-bit buffer beside the hub's
-data buffer). Neither has been rerun since.
+data buffer). ``make synth-pv`` and ``make synth-top-boxed`` have not been rerun
+since. A rerun of the flat top at 2 rows on the RTL of commit 97fa9ee, through the
+flow's synthesis step alone as ``make netlist-synth`` runs it, had been in Yosys for
+2 hours 55 minutes at a peak of 7.6 GB, on a machine with a load average of 20 to 30
+on 8 cores, and had mapped 79 modules with ABC when the figures of this page were
+recorded. Its cells, area and slack are therefore not yet known, and its timing
+report is not run by ``make netlist-synth``, because it needs more than the 9 GB
+that a build may take here.
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
@@ -201,6 +208,42 @@ their values unchanged. The full netlist with the cell models does not fit in
 memory (Icarus took about 3 KB per cell). Timing checks are compiled out, because
 every delay of the cell models is zero. ``make netlist-xreset-<build>`` runs the
 same check on the netlist of a unit build, where its outputs need only be known.
+
+.. list-table:: Netlist checks run on the RTL of commit 97fa9ee
+   :header-rows: 1
+   :widths: 26 26 18 30
+
+   * - Check
+     - Netlist
+     - Result
+     - Target
+   * - ``decode_one_token`` in the harness at 8 rows
+     - front (99,140 cells) and query loader at 8 rows (10,076 cells, 8 macros)
+     - pass
+     - ``make netlist-test``
+   * - reset from X
+     - front, 58,663 cells in the cone
+     - pass, 18 outputs
+     - ``make netlist-xreset-front``
+   * - reset from X
+     - query loader at 8 rows, 1,790 cells in the cone
+     - pass, 6 outputs
+     - ``make netlist-xreset-netlist-qload``
+   * - reset from X
+     - write arbiter ``bza_wr_arb``, 382 cells in the cone
+     - pass, 12 outputs
+     - ``make netlist-xreset-netlist-wrarb``
+   * - reset from X
+     - flat top at 2 rows
+     - not run, its synthesis had not finished
+     - ``make netlist-xreset``
+
+The same harness build also passed the 79 tests of ``dv/tests/cases/ci.list`` that
+fit 8 rows, run by hand from ``build/netlist/tb`` with ``+list``. A copy of the
+query loader netlist with bit 0 of the query data inverted failed
+``decode_one_token``, with 16 output bytes different from the model. The unit
+checks cover the AXI4-Lite handshakes and ``irq`` (front) and the write port
+(arbiter), but not the read ports, whose handshakes come from the fetch unit.
 
 Not synthesized
 ---------------
