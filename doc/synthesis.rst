@@ -204,9 +204,9 @@ word at X. The inputs that are valids or readies are low and every other input i
 in reset on, every ``valid`` and ``ready`` output of the AXI ports and the AXI4-Lite
 slave and ``irq`` must be low, and after reset they must be known. Before Icarus
 reads it, the netlist is cut to the fan-in cone of these outputs, which leaves
-their values unchanged. The full netlist with the cell models does not fit in
-memory (Icarus took about 3 KB per cell). Timing checks are compiled out, because
-every delay of the cell models is zero. ``make netlist-xreset-<build>`` runs the
+their values unchanged. The whole netlist would not fit, because Icarus took 46 MB
+for the 10,076 cells of the query loader, which scales to about 16 GB for the 2-row
+top. Timing checks are compiled out, because every delay of the cell models is zero. ``make netlist-xreset-<build>`` runs the
 same check on the netlist of a unit build, where its outputs need only be known.
 
 .. list-table:: Netlist checks run on the RTL of commit 97fa9ee
