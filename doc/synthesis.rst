@@ -158,9 +158,9 @@ of the metadata hub took the error of its own beat (a 1-bit buffer beside the hu
 data buffer). ``make synth-pv`` and ``make synth-top-boxed`` have not been rerun
 since. A rerun of the flat top at 2 rows on the RTL of commit 97fa9ee, through the
 flow's synthesis step alone as ``make netlist-synth`` runs it, had been in Yosys for
-2 hours 55 minutes at a peak of 7.6 GB, on a machine with a load average of 20 to 30
-on 8 cores, and had mapped 79 modules with ABC when the figures of this page were
-recorded. Its cells, area and slack are therefore not yet known, and its timing
+3 hours 11 minutes at a peak of 7.7 GB, on a machine with a load average of 20 to 30
+on 8 cores, and had mapped 140 modules with ABC (the last the write-back unit) when
+the figures of this page were recorded. Its cells, area and slack are therefore not yet known, and its timing
 report is not run by ``make netlist-synth``, because it needs more than the 9 GB
 that a build may take here.
 
