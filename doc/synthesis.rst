@@ -155,12 +155,95 @@ under that limit stopped with an out-of-memory error) and passed under a 17 GB
 limit. The flat top and ``make synth-top-boxed`` were run before ``drain_valid_q``
 of ``bza_pv`` gave the free priority over the load and before the descriptor reader
 of the metadata hub took the error of its own beat (a 1-bit buffer beside the hub's
-data buffer). Neither has been rerun since.
+data buffer). ``make synth-pv`` and ``make synth-top-boxed`` have not been rerun
+since. A rerun of the flat top at 2 rows on the RTL of commit 97fa9ee, through the
+flow's synthesis step alone as ``make netlist-synth`` runs it, had been in Yosys for
+3 hours 11 minutes at a peak of 7.7 GB, on a machine with a load average of 20 to 30
+on 8 cores, and had mapped 140 modules with ABC (the last the write-back unit) when
+the figures of this page were recorded. Its cells, area and slack are therefore not yet known, and its timing
+report is not run by ``make netlist-synth``, because it needs more than the 9 GB
+that a build may take here.
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
 tracker) add up to 31,024,418 cells, 3,521,169 um\ :sup:`2` and 128 macros. Only the
 top-level write arbiter (2,197 cells in the 2-row top) is left out of that sum.
+
+Netlist checks
+--------------
+
+The netlist checks simulate synthesized netlists with the platform's RVT cell models
+(``verilog/stdcell/*RVT*.v`` and ``empty.v``) and the fakeregfile model of
+``syn/models``. ``make netlist-synth`` runs the flow's synthesis step for every
+netlist that the checks use, without the timing report, and ``dv/netlist``
+flattens each netlist onto the library cells and renames its top to
+``<module>_netlist``, so that it can stand beside the RTL of its own submodules.
+
+``make netlist-test`` runs one top-level test, ``NETLIST_TEST`` (by default
+``decode_one_token``, a decode job from the descriptor ring to its completion
+record), in the harness of ``dv/tb`` built at 8 rows. The units named in
+``NETLIST_UNITS`` (by default the front ``bza_front`` and the query loader
+``bza_qload`` at 8 rows) are replaced by their netlists, and the rest of the top is
+RTL. A wrapper takes the header of the RTL module and connects the interface members
+to the flattened ports of the netlist. The bound checkers of a replaced unit look
+at its internal signals and are left out, while the port checkers of ``dv/sva``
+stay. The scoreboard checks the job's record and output bytes as in every other
+test.
+
+The harness runs no test below 8 rows, because a decode job has 8 query rows, so
+the flat top at ``SYNTH_ROWS=2`` cannot run a job. A flat top at 8 rows would have
+about 8.7 million cells (six more PV and score rows at 871,659 cells each on the
+3.47 million of the 2-row top). Verilator took 20 minutes and 2.7 GB for the front
+and query loader netlists (109,216 cells) and the C++ compile another 33 minutes on
+two cores, so the flat top at 8 rows is out of reach on this machine.
+
+``make netlist-xreset`` simulates the flat top at ``SYNTH_ROWS`` rows
+(``NETLIST_XRESET``, by default ``top``) in Icarus, with every register and macro
+word at X. The inputs that are valids or readies are low and every other input is X.
+``rst_n`` is held low for 8 cycles and then high for 16. From the first clock edge
+in reset on, every ``valid`` and ``ready`` output of the AXI ports and the AXI4-Lite
+slave and ``irq`` must be low, and after reset they must be known. Before Icarus
+reads it, the netlist is cut to the fan-in cone of these outputs, which leaves
+their values unchanged. The whole netlist would not fit, because Icarus took 46 MB
+for the 10,076 cells of the query loader, which scales to about 16 GB for the 2-row
+top. Timing checks are compiled out, because every delay of the cell models is zero. ``make netlist-xreset-<build>`` runs the
+same check on the netlist of a unit build, where its outputs need only be known.
+
+.. list-table:: Netlist checks run on the RTL of commit 97fa9ee
+   :header-rows: 1
+   :widths: 26 26 18 30
+
+   * - Check
+     - Netlist
+     - Result
+     - Target
+   * - ``decode_one_token`` in the harness at 8 rows
+     - front (99,140 cells) and query loader at 8 rows (10,076 cells, 8 macros)
+     - pass
+     - ``make netlist-test``
+   * - reset from X
+     - front, 58,663 cells in the cone
+     - pass, 18 outputs
+     - ``make netlist-xreset-front``
+   * - reset from X
+     - query loader at 8 rows, 1,790 cells in the cone
+     - pass, 6 outputs
+     - ``make netlist-xreset-netlist-qload``
+   * - reset from X
+     - write arbiter ``bza_wr_arb``, 382 cells in the cone
+     - pass, 12 outputs
+     - ``make netlist-xreset-netlist-wrarb``
+   * - reset from X
+     - flat top at 2 rows
+     - not run, its synthesis had not finished
+     - ``make netlist-xreset``
+
+The same harness build also passed the 79 tests of ``dv/tests/cases/ci.list`` that
+fit 8 rows, run by hand from ``build/netlist/tb`` with ``+list``. A copy of the
+query loader netlist with bit 0 of the query data inverted failed
+``decode_one_token``, with 16 output bytes different from the model. The unit
+checks cover the AXI4-Lite handshakes and ``irq`` (front) and the write port
+(arbiter), but not the read ports, whose handshakes come from the fetch unit.
 
 Not synthesized
 ---------------
