@@ -25,7 +25,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf soak synth formal formal-pdr clean \
+.PHONY: all ci lint elab test unit tb-test model-test numerics model mutants perf soak synth pnr formal formal-pdr clean \
   $(addprefix lint-rows,$(SHIPPED_ROWS)) $(addprefix unit-,$(UNITS)) $(addprefix mutant-,$(MUTANT_IDS))
 
 all: ci
@@ -297,3 +297,85 @@ $(BUILD)/synth/%/box/box.lib:
 
 # coverage: line and branch coverage of rtl/ and the test plan's cover points
 include dv/coverage/coverage.mk
+
+# layout with the stock flow, from one config and the synthesis SDC
+# Units over about 40,000 cells are laid out at fewer rows, lanes or entries, or as
+# their sub-modules, with the parameters that the parent gives them.
+PNR_BUILDS ?= qload sched walk-prefetch walk-xlate walk-out front-regs front-desc \
+  front-jobs front-cpl front-irq front-stats fetch-rdport fetch-reorder fetch-issue \
+  fetch-merge fetch-hub tracker append-read append-rsv append-bypass append-write \
+  append-div append-lane wb-ser wb-comb wb-div wb-wr wb-wrq wb-conv softmax pv-lane \
+  score-tree
+PNR_STEP ?= finish
+PNR_qload_TOP := bza_qload
+PNR_sched_TOP := bza_sched
+PNR_sched_PARAMS := QUEUE_DEPTH 4 RESERVE_AT_ISSUE 0
+PNR_walk-prefetch_TOP := bza_walk_prefetch
+PNR_walk-xlate_TOP := bza_walk_xlate
+PNR_walk-out_TOP := bza_walk_out
+PNR_front-regs_TOP := bza_regs
+PNR_front-desc_TOP := bza_desc_fetch
+PNR_front-jobs_TOP := bza_job_table
+PNR_front-cpl_TOP := bza_cpl_writer
+PNR_front-irq_TOP := bza_irq
+PNR_front-stats_TOP := bza_stats
+PNR_fetch-rdport_TOP := bza_rdport
+PNR_fetch-reorder_TOP := bza_reorder
+PNR_fetch-issue_TOP := bza_kv_issue
+PNR_fetch-merge_TOP := bza_kv_merge
+PNR_fetch-hub_TOP := bza_meta_hub
+PNR_tracker_TOP := bza_tracker
+PNR_tracker_PARAMS := ENTRIES 4
+PNR_append-read_TOP := bza_append_read
+PNR_append-rsv_TOP := bza_append_rsv
+PNR_append-bypass_TOP := bza_append_bypass
+PNR_append-write_TOP := bza_append_write
+PNR_append-div_TOP := bza_append_div
+PNR_append-lane_TOP := bza_append_lane
+PNR_wb-ser_TOP := bza_wb_ser
+PNR_wb-comb_TOP := bza_wb_comb
+PNR_wb-div_TOP := bza_wb_div
+PNR_wb-wr_TOP := bza_wb_wr
+PNR_wb-wrq_TOP := bza_wb_wrq
+PNR_wb-conv_TOP := bza_wb_conv
+PNR_wb-conv_PARAMS := ROWS 1
+PNR_softmax_TOP := bza_softmax
+PNR_softmax_PARAMS := ROWS 1
+PNR_pv-lane_TOP := bza_pv_lanes
+PNR_pv-lane_PARAMS := LANES 1
+PNR_score-tree_TOP := bza_csa_tree
+PNR_score-tree_PARAMS := COUNT 129 WIDTH 44 LANES 1
+
+pnr:
+	@status=0; for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-$$build || status=1; \
+	done; \
+	for build in $(PNR_BUILDS); do \
+	  test -s $(BUILD)/pnr/$$build/table.md && table=$(BUILD)/pnr/$$build/table.md; \
+	done; \
+	test -n "$$table" && head -2 $$table; \
+	for build in $(PNR_BUILDS); do \
+	  sed -n 3p $(BUILD)/pnr/$$build/table.md 2>/dev/null; \
+	done; exit $$status
+
+pnr-%:
+	@command -v openroad >/dev/null || { echo "pnr: openroad is not installed"; exit 1; }
+	@test -d $(FLOW_HOME) || { echo "pnr: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
+	@test -n "$(PNR_$*_TOP)" || { echo "pnr: no build $*"; exit 1; }
+	@mkdir -p $(BUILD)/pnr/$* && rm -f $(BUILD)/pnr/$*/table.md
+	@echo "pnr: $(PNR_$*_TOP) $(PNR_$*_PARAMS)"
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr_config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* PROJECT_ROOT=$(CURDIR) \
+	  SYNTH_TOP=$(PNR_$*_TOP) SYNTH_NAME=$* SYNTH_PARAMS="$(PNR_$*_PARAMS)" \
+	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" \
+	  SYNTH_BOX_MODULES= SYNTH_BOX_LIBS= SYNTH_BOX_LEFS= \
+	  $(if $(PNR_$*_UTILIZATION),CORE_UTILIZATION=$(PNR_$*_UTILIZATION)) $(PNR_STEP) \
+	  >> $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -20 $(BUILD)/pnr/$*/flow.log; exit 1; }
+ifeq ($(PNR_STEP),finish)
+	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	  RESULTS_DIR=$(BUILD)/pnr/$*/results/asap7/$*/base LOGS_DIR=$(BUILD)/pnr/$*/logs/asap7/$*/base \
+	  BUILD_NAME=$* TOP=$(PNR_$*_TOP) PARAMS="$(PNR_$*_PARAMS)" \
+	  openroad -exit -no_init syn/pnr_report.tcl > $(BUILD)/pnr/$*/report.log 2>&1; \
+	  status=$$?; grep '^|' $(BUILD)/pnr/$*/report.log > $(BUILD)/pnr/$*/table.md; \
+	  grep '^pnr:' $(BUILD)/pnr/$*/report.log; exit $$status
+endif
