@@ -298,24 +298,26 @@ $(BUILD)/synth/%/box/box.lib:
 # coverage: line and branch coverage of rtl/ and the test plan's cover points
 include dv/coverage/coverage.mk
 
-# layout with the stock flow, from one config and the synthesis SDC
-# Units over about 40,000 cells are laid out at fewer rows, lanes or entries, or as
-# their sub-modules, with the parameters that the parent gives them.
-PNR_BUILDS ?= qload sched walk-prefetch walk-xlate walk-out front-regs front-desc \
-  front-jobs front-cpl front-irq front-stats fetch-rdport fetch-reorder fetch-issue \
-  fetch-merge fetch-hub tracker append-read append-rsv append-bypass append-write \
-  append-div append-lane wb-ser wb-comb wb-div wb-wr wb-wrq wb-conv softmax pv-lane \
-  score-tree
+# layout with the stock flow, from one config and one SDC
+# Units over about 40,000 cells are laid out as their sub-modules, with the parameters that
+# the parent gives them, or at fewer lanes or entries. Builds run smallest first.
+PNR_BUILDS ?= fetch-reorder front-irq append-div fetch-rdport append-lane front-stats \
+  softmax-sum front-cpl wb-ser sched-issue front-regs score-count pv-lane walk-xlate \
+  append-write front-desc softmax-scale qload walk-prefetch sched-track append-read \
+  append-rsv tracker wb-wrq fetch-issue walk-out fetch-merge softmax-exp2 sched-queue \
+  wb-wr score-tree
 PNR_STEP ?= finish
 PNR_qload_TOP := bza_qload
-PNR_sched_TOP := bza_sched
-PNR_sched_PARAMS := QUEUE_DEPTH 4 RESERVE_AT_ISSUE 0
+PNR_sched-queue_TOP := bza_sched_queue
+PNR_sched-queue_PARAMS := SET_DROP 1 RESERVE_AT_ISSUE 0
+PNR_sched-issue_TOP := bza_sched_issue
+PNR_sched-issue_PARAMS := RESERVE_AT_ISSUE 0
+PNR_sched-track_TOP := bza_sched_track
 PNR_walk-prefetch_TOP := bza_walk_prefetch
 PNR_walk-xlate_TOP := bza_walk_xlate
 PNR_walk-out_TOP := bza_walk_out
 PNR_front-regs_TOP := bza_regs
 PNR_front-desc_TOP := bza_desc_fetch
-PNR_front-jobs_TOP := bza_job_table
 PNR_front-cpl_TOP := bza_cpl_writer
 PNR_front-irq_TOP := bza_irq
 PNR_front-stats_TOP := bza_stats
@@ -323,26 +325,26 @@ PNR_fetch-rdport_TOP := bza_rdport
 PNR_fetch-reorder_TOP := bza_reorder
 PNR_fetch-issue_TOP := bza_kv_issue
 PNR_fetch-merge_TOP := bza_kv_merge
-PNR_fetch-hub_TOP := bza_meta_hub
 PNR_tracker_TOP := bza_tracker
 PNR_tracker_PARAMS := ENTRIES 4
 PNR_append-read_TOP := bza_append_read
 PNR_append-rsv_TOP := bza_append_rsv
-PNR_append-bypass_TOP := bza_append_bypass
 PNR_append-write_TOP := bza_append_write
 PNR_append-div_TOP := bza_append_div
 PNR_append-lane_TOP := bza_append_lane
 PNR_wb-ser_TOP := bza_wb_ser
-PNR_wb-comb_TOP := bza_wb_comb
-PNR_wb-div_TOP := bza_wb_div
 PNR_wb-wr_TOP := bza_wb_wr
 PNR_wb-wrq_TOP := bza_wb_wrq
-PNR_wb-conv_TOP := bza_wb_conv
-PNR_wb-conv_PARAMS := ROWS 1
-PNR_softmax_TOP := bza_softmax
-PNR_softmax_PARAMS := ROWS 1
+PNR_softmax-exp2_TOP := bza_exp2
+PNR_softmax-exp2_PARAMS := LANES 1
+PNR_softmax-sum_TOP := bza_acc_lane
+PNR_softmax-sum_PARAMS := LANES 1
+PNR_softmax-scale_TOP := bza_mul_add
+PNR_softmax-scale_PARAMS := A_W 32 B_W 24 OUT_W 56 LANES 1
 PNR_pv-lane_TOP := bza_pv_lanes
 PNR_pv-lane_PARAMS := LANES 1
+PNR_score-count_TOP := bza_csa_tree
+PNR_score-count_PARAMS := COUNT 128 WIDTH 8 LANES 1
 PNR_score-tree_TOP := bza_csa_tree
 PNR_score-tree_PARAMS := COUNT 129 WIDTH 44 LANES 1
 
