@@ -95,10 +95,14 @@ foreach corner {WC BC} {
   }
 }
 
-puts "| Build | Top and parameters | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets |"
+set top "`$::env(TOP)`"
+if {$::env(PARAMS) ne ""} {
+  append top " $::env(PARAMS)"
+}
+puts "| Build | Top and parameters | Cells | Area (um2) | Macros | WC setup (ns) | WC hold (ns) | BC setup (ns) | BC hold (ns) | Router DRC | Unrouted nets |"
 puts "|---|---|---|---|---|---|---|---|---|---|---|"
-puts [format "| `make pnr-%s` | `%s` %s | %d | %.1f | %d | %s | %d | %d |" $build $::env(TOP) \
-  $::env(PARAMS) $cells $area $macros [join $slack_cells " | "] $drc $unrouted]
+puts [format "| `make pnr-%s` | %s | %d | %.1f | %d | %s | %d | %d |" $build $top \
+  $cells $area $macros [join $slack_cells " | "] $drc $unrouted]
 
 if {[llength $failures] > 0} {
   puts "pnr: $build failed: [join $failures {, }]"
