@@ -170,4 +170,319 @@ Not synthesized
   map the softmax and the write-back unit whole, because their interface ports
   cannot be boxed.
 * The PV and score arrays have not been synthesized flat at 32 rows.
-* Hold is not checked, only one corner is modelled, and no layout has been run.
+* Hold is not checked before placement, and only the slow corner is modelled there.
+  Both are checked on the layouts below.
+
+Layout
+------
+
+``make pnr`` takes every build in ``PNR_BUILDS`` of the Makefile through the stock
+OpenROAD flow for ASAP7, from synthesis to a routed and filled layout, and ``make
+pnr-<build>`` runs one build. It runs outside CI. Every build uses the same
+configuration, ``syn/pnr_config.mk``, which includes ``syn/top_config.mk`` so that
+synthesis matches ``make synth``, and the same constraints, ``syn/pnr.sdc``. A build
+passes when every signal net is routed, the detailed router reports no DRC violation,
+and no path has negative setup or hold slack at either corner.
+
+``syn/pnr_report.tcl`` reads the routed database, the parasitics that the flow
+extracted from it and the router's metrics, times the layout at both corners and prints
+one row of the results table. It fails when a result or a figure is missing, and when
+the build misses a criterion, in which case it also prints the failing path. ``make
+pnr`` fails when any build fails, and ends with the rows of every build that reached
+the report.
+
+.. list-table:: Corners
+   :header-rows: 1
+   :widths: 15 40 25
+
+   * - Corner
+     - Libraries
+     - Supply and temperature
+   * - WC (slow)
+     - SS NLDM, RVT
+     - 0.63 V, 100 C
+   * - BC (fast)
+     - FF NLDM, RVT
+     - 0.77 V, 25 C
+
+The fakeregfile macro has one timing model, which is used at both corners. Setup and
+hold are repaired and checked at both corners.
+
+.. list-table:: Constraints and flow settings
+   :header-rows: 1
+   :widths: 40 40
+
+   * - Setting
+     - Value
+   * - clock period
+     - 3.0 ns
+   * - input and output delay, maximum
+     - 0.6 ns
+   * - input and output delay, minimum
+     - 50 ps
+   * - reference of the port delays
+     - clock pin of one flop of the build
+   * - timing exceptions
+     - none
+   * - core utilization
+     - 40%
+   * - macro halo
+     - 2 um on each side
+   * - pin spacing
+     - one track
+   * - timing repair
+     - every violating endpoint (``TNS_END_PERCENT = 100``)
+   * - threads per flow
+     - 3
+
+Synthesis times the ports against the ideal clock edge. After clock tree synthesis the
+registers of a build see the insertion delay of the tree and the ports do not, so an
+input that drives a register or a RAM macro directly misses hold by about that delay.
+In the first run of the query loader, with the synthesis constraints, the read data
+into its staging RAM missed hold by 0.28 ns at the slow corner, and hold repair stopped
+at its buffer limit. In the assembled design every port of a unit meets a register of
+a neighbouring unit on the same tree. The port delays are therefore given relative to
+the clock pin of one flop of the build (``-reference_pin``), so after clock tree
+synthesis they start and end at that pin's insertion delay at each corner. Before
+that the clock is ideal, and the constraints are those of synthesis. ``rst_n`` is
+timed like any other input, because the flow buffers it.
+
+A sub-module build has a pin for every bit of its ports, so pins are placed on every
+track of M4 and M5.
+
+Builds
+~~~~~~
+
+Only the query loader is laid out whole. Every other unit is over about 40,000 cells,
+so it is laid out as its sub-modules, each with the parameters that its parent gives
+it, or at fewer lanes or entries where the RTL has a parameter for that. The full-size
+design, the two arrays and ``bza_top`` are not laid out.
+
+.. list-table:: Layout builds
+   :header-rows: 1
+   :widths: 14 16 52 18
+
+   * - Unit
+     - Build
+     - Module and parameters
+     - Cells after synthesis
+   * - query loader
+     - ``pnr-qload``
+     - ``bza_qload``, 32 rows, whole
+     - 11,974
+   * - scheduler
+     - ``pnr-sched-queue``
+     - ``bza_sched_queue``, ``SET_DROP`` 1, ``RESERVE_AT_ISSUE`` 0
+     - 36,324
+   * - 
+     - ``pnr-sched-issue``
+     - ``bza_sched_issue``, ``RESERVE_AT_ISSUE`` 0
+     - 3,180
+   * - 
+     - ``pnr-sched-track``
+     - ``bza_sched_track``
+     - 15,190
+   * - walker
+     - ``pnr-walk-prefetch``
+     - ``bza_walk_prefetch``
+     - 14,276
+   * - 
+     - ``pnr-walk-xlate``
+     - ``bza_walk_xlate``
+     - 6,290
+   * - 
+     - ``pnr-walk-out``
+     - ``bza_walk_out``
+     - 26,665
+   * - front
+     - ``pnr-front-regs``
+     - ``bza_regs``
+     - 4,347
+   * - 
+     - ``pnr-front-desc``
+     - ``bza_desc_fetch``
+     - 7,292
+   * - 
+     - ``pnr-front-cpl``
+     - ``bza_cpl_writer``
+     - 3,086
+   * - 
+     - ``pnr-front-irq``
+     - ``bza_irq``
+     - 770
+   * - 
+     - ``pnr-front-stats``
+     - ``bza_stats``
+     - 2,696
+   * - fetch
+     - ``pnr-fetch-rdport``
+     - ``bza_rdport``, one of four ports
+     - 2,014
+   * - 
+     - ``pnr-fetch-reorder``
+     - ``bza_reorder``, one of four ports, 16 macros
+     - 604
+   * - 
+     - ``pnr-fetch-issue``
+     - ``bza_kv_issue``
+     - 26,288
+   * - 
+     - ``pnr-fetch-merge``
+     - ``bza_kv_merge``
+     - 29,067
+   * - write tracker
+     - ``pnr-tracker``
+     - ``bza_tracker``, 4 entries of 16
+     - 24,560
+   * - append path
+     - ``pnr-append-read``
+     - ``bza_append_read``
+     - 16,490
+   * - 
+     - ``pnr-append-rsv``
+     - ``bza_append_rsv``
+     - 20,505
+   * - 
+     - ``pnr-append-write``
+     - ``bza_append_write``
+     - 6,346
+   * - 
+     - ``pnr-append-div``
+     - ``bza_append_div``, one of two
+     - 1,637
+   * - 
+     - ``pnr-append-lane``
+     - ``bza_append_lane``, one of 32 quantizer lanes
+     - 2,369
+   * - write-back
+     - ``pnr-wb-ser``
+     - ``bza_wb_ser``
+     - 3,135
+   * - 
+     - ``pnr-wb-wrq``
+     - ``bza_wb_wrq``, the scratch or the output queue
+     - 25,743
+   * - 
+     - ``pnr-wb-wr``
+     - ``bza_wb_wr``
+     - 38,020
+   * - softmax
+     - ``pnr-softmax-exp2``
+     - ``bza_exp2``, 1 lane of 32
+     - 36,046
+   * - 
+     - ``pnr-softmax-sum``
+     - ``bza_acc_lane``, 1 lane of 32 (running sum)
+     - 3,066
+   * - 
+     - ``pnr-softmax-scale``
+     - ``bza_mul_add``, 32 x 24 bits, 1 lane of 32 (probability times V scale)
+     - 7,724
+   * - PV array
+     - ``pnr-pv-lane``
+     - ``bza_pv_lanes``, 1 accumulator lane of 128 in a row
+     - 5,573
+   * - score array
+     - ``pnr-score-tree``
+     - ``bza_csa_tree``, 129 terms of 44 bits (the dot-product tree of a row)
+     - 39,341
+   * - 
+     - ``pnr-score-count``
+     - ``bza_csa_tree``, 128 terms of 8 bits (the sign count of a row)
+     - 6,393
+
+Not laid out
+~~~~~~~~~~~~
+
+The following are not laid out. None of them has a parameter that would bring it
+under about 40,000 cells without an RTL change.
+
+.. list-table:: Not laid out
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Module
+     - Cells after synthesis
+     - Reason
+   * - job table ``bza_job_table``
+     - 80,349
+     - the 64 jobs are a package constant
+   * - metadata hub ``bza_meta_hub``
+     - 81,320
+     - its request count and buffers are package constants
+   * - append bypass buffer ``bza_append_bypass``
+     - 248,833
+     - no parameter
+   * - partition combiner ``bza_wb_comb``
+     - 118,705
+     - no parameter
+   * - write-back divider ``bza_wb_div``
+     - 466,426
+     - its 32 lanes are a package constant
+   * - write-back converter ``bza_wb_conv``
+     - 66,689 at 2 rows
+     - its 32 lanes are a package constant, and it does not elaborate at 1 row
+   * - softmax rows ``bza_softmax_rows``
+     - 48,277 at 1 row
+     - laid out as its exponent, running-sum and scale sub-modules instead
+   * - scheduler ``bza_sched``
+     - 40,855 at a queue depth of 4
+     - laid out as its three sub-modules at full size instead
+
+The logic of each unit's own module outside its sub-modules (the wiring and arbitration
+of ``bza_fetch``, ``bza_walker``, ``bza_front``, ``bza_append`` and ``bza_wb``) is not
+laid out on its own. The softmax unit ``bza_softmax`` does not elaborate at fewer than
+32 rows, because the score interface carries all 32 rows.
+
+Results
+~~~~~~~
+
+.. list-table:: Routed layouts, worst slack with total negative slack in brackets (ns)
+   :header-rows: 1
+   :widths: 20 9 9 6 11 11 11 11 6 6
+
+   * - Target
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Router DRC
+     - Unrouted nets
+   * - ``make pnr-fetch-reorder``
+     - 3,942
+     - 4808.7
+     - 16
+     - +1.496 (0.000)
+     - +0.037 (0.000)
+     - +1.689 (0.000)
+     - +0.013 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-front-irq``
+     - 820
+     - 91.3
+     - 0
+     - +1.652 (0.000)
+     - +0.073 (0.000)
+     - +1.732 (0.000)
+     - +0.054 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-walk-xlate``
+     - 7,882
+     - 862.9
+     - 0
+     - +1.138 (0.000)
+     - +0.089 (0.000)
+     - +1.497 (0.000)
+     - +0.049 (0.000)
+     - 0
+     - 0
+
+Cells are counted after routing, with the buffers that the flow inserted and without
+fill, decap and tap cells. The area is that of these cells and the macros. Every
+build listed passed. The builds of ``PNR_BUILDS`` that are not in this table have not
+been run to the end (see below).
