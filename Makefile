@@ -307,6 +307,12 @@ PNR_BUILDS ?= fetch-reorder front-irq append-div fetch-rdport append-lane front-
   append-rsv tracker wb-wrq fetch-issue walk-out fetch-merge softmax-exp2 sched-queue \
   wb-wr score-tree
 PNR_STEP ?= finish
+
+# A build with more pins than the edge of a 40% core can hold gets a lower utilization.
+PNR_wb-ser_UTILIZATION := 20
+PNR_append-write_UTILIZATION := 10
+PNR_fetch-merge_UTILIZATION := 30
+
 PNR_qload_TOP := bza_qload
 PNR_sched-queue_TOP := bza_sched_queue
 PNR_sched-queue_PARAMS := SET_DROP 1 RESERVE_AT_ISSUE 0
