@@ -225,7 +225,7 @@ hold are repaired and checked at both corners.
    * - timing exceptions
      - none
    * - core utilization
-     - 40%
+     - 40%, less for three builds with many pins
    * - macro halo
      - 2 um on each side
    * - pin spacing
@@ -248,7 +248,11 @@ that the clock is ideal, and the constraints are those of synthesis. ``rst_n`` i
 timed like any other input, because the flow buffers it.
 
 A sub-module build has a pin for every bit of its ports, so pins are placed on every
-track of M4 and M5.
+track of M4 and M5. Three builds have more pins than the edge of a core at 40%
+utilization can hold, and their core is sized for the pins instead
+(``PNR_<build>_UTILIZATION`` in the Makefile): ``pnr-wb-ser`` at 20% (2,824 pins on
+3,135 cells, whose first run stopped at pin placement), ``pnr-append-write`` at 10% and
+``pnr-fetch-merge`` at 30%.
 
 Builds
 ~~~~~~
@@ -471,6 +475,36 @@ Results
      - +0.054 (0.000)
      - 0
      - 0
+   * - ``make pnr-append-div``
+     - 1,716
+     - 201.3
+     - 0
+     - +1.759 (0.000)
+     - +0.069 (0.000)
+     - +2.125 (0.000)
+     - +0.048 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-softmax-sum``
+     - 3,117
+     - 339.4
+     - 0
+     - +1.483 (0.000)
+     - +0.050 (0.000)
+     - +1.991 (0.000)
+     - +0.052 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-sched-issue``
+     - 4,532
+     - 593.9
+     - 0
+     - +1.380 (0.000)
+     - +0.073 (0.000)
+     - +1.615 (0.000)
+     - +0.051 (0.000)
+     - 0
+     - 0
    * - ``make pnr-walk-xlate``
      - 7,882
      - 862.9
@@ -484,5 +518,15 @@ Results
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
-build listed passed. The builds of ``PNR_BUILDS`` that are not in this table have not
-been run to the end (see below).
+build in the table passed. The largest peak memory of a step was 4.1 GB, in the
+detailed routing of ``pnr-fetch-reorder``.
+
+The builds were run one by one with ``make pnr-<build>``, two at a time with three
+threads each, on a shared 8-core machine whose load average was mostly between 18 and 38.
+The detailed router took most of the time, about 75 minutes for the 16 macros of
+the reorder buffer. Of the 32 builds in ``PNR_BUILDS``, the six in the table were
+run to the end. ``pnr-qload`` and ``pnr-wb-ser`` were still in detailed routing when
+the table was made (727 and 779 violations left, in the router's first and zeroth
+iterations) and have no result. The other 24 builds have not been run, so ``make pnr``
+has not been run as a whole, and the query loader, write tracker, write-back unit, PV
+array and score array have no routed build yet.
