@@ -115,6 +115,15 @@ module bza_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) comb_start |-> !comb_busy)
   else $error("wb combine started while busy");
 
+  // a combine leaves no scratch read behind for the next one
+  a_comb_start_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_start |-> comb_pending == '0)
+  else $error("wb combine started with scratch beats of another combine in flight");
+
+  a_comb_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !comb_busy |-> !req_valid)
+  else $error("wb scratch read requested with no combine running");
+
   a_comb_budget :
   assert property (@(posedge clk) disable iff (!rst_n) comb_pending <= ($clog2(
       COMB_MAX_BEATS + 1

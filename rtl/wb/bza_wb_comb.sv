@@ -64,6 +64,8 @@ module bza_wb_comb
   assign busy = phase != PH_IDLE;
 
   // request generator, one unit per row and partition
+  // A kill stops the generator for good. The kill is lifted once the job has ended, and a
+  // generator left active would then issue the rest of the old job's reads.
   logic gen_active;
   logic [ROW_W-1:0] gen_row;
   logic [PART_CNT_W-1:0] gen_part;
@@ -94,7 +96,7 @@ module bza_wb_comb
       gen_active <= 1'b0;
     end else if (start) begin
       gen_active <= 1'b1;
-    end else if (gen_load && gen_unit_end && gen_row_end && gen_row == last_row) begin
+    end else if (killed || (gen_load && gen_unit_end && gen_row_end && gen_row == last_row)) begin
       gen_active <= 1'b0;
     end
   end
