@@ -598,6 +598,16 @@ Results
      - +0.049 (0.000)
      - 0
      - 0
+   * - ``make pnr-qload``
+     - 15,107
+     - 6146.3
+     - 16
+     - +1.384 (0.000)
+     - +0.049 (0.000)
+     - +1.691 (0.000)
+     - +0.014 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
@@ -607,9 +617,9 @@ detailed routing of ``pnr-fetch-reorder``.
 The builds were run one by one with ``make pnr-<build>``, two at a time with three
 threads each, on a shared 8-core machine whose load average was mostly between 18 and 38.
 The detailed router took most of the time, about 75 minutes for the 16 macros of
-the reorder buffer. Of the 32 builds in ``PNR_BUILDS``, the six in the table were
-run to the end. ``pnr-qload`` and ``pnr-wb-ser`` were still in detailed routing when
-the table was made (727 and 779 violations left, in the router's first and zeroth
-iterations) and have no result. The other 24 builds have not been run, so ``make pnr``
-has not been run as a whole, and the query loader, write tracker, write-back unit, PV
-array and score array have no routed build yet.
+the reorder buffer. Of the 32 builds in ``PNR_BUILDS``, the seven in the table were
+run to the end, among them the whole query loader, whose detailed routing took about
+90 minutes. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left
+and has no result. The other 24 builds have not been run, so ``make pnr`` has not been
+run as a whole, and the write tracker, write-back unit, PV array and score array have
+no routed build yet.

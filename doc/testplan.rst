@@ -138,6 +138,49 @@ Not covered
      - No test has a K scale whose significand makes ``RNE_32(sig_q * m_K)`` carry
        out. The case needs a scale chosen for the softmax scale in use.
 
+Long combines, append overlap and hazards
+-----------------------------------------
+
+These top-level tests of the CI list check rules that cross units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``combine_read_rate``
+     - a job of 120 partitions of 32 rows, alone, reads its scratch at 1.5 beats
+       per cycle or more, from its first to its last scratch read
+   * - ``combine_beside_decode_short``
+     - a decode batch submitted as such a combine starts keeps completing jobs
+   * - ``combine_error_last_row``, ``combine_abort_middle``, ``combine_reset_middle``
+     - a read error on the last row of a combine, an abort half way through one and a
+       reset during one, each followed by jobs whose outputs are checked
+   * - ``append_slots_recycled``
+     - four 128-token append jobs have their source read before the first of them
+       writes output, and the append monitor sees every bypass slot freed before
+       its job's ``job_end``
+   * - ``append_overlap_five_jobs``
+     - five such jobs overlap (a known issue, see the README)
+   * - ``axi_mem_return_policies``
+     - the memory model's interleaved and whole-burst return policies
+   * - ``hazard_first_token_appends_max_write_latency``
+     - one-token appends back to back with read and write latency at 167 cycles
+   * - ``hazard_first_token_nan_source``, ``hazard_first_token_abort_sweep``
+     - a one-token append with a NaN source, and aborts swept across its
+       reservation and its token's take, each all or nothing
+   * - ``hazard_split_last_beat_error``, ``hazard_abort_long_split_issue``
+     - an error on the last beat of a split job's last partition, and four aborts of
+       long split jobs during their partition issue, then clean jobs
+   * - ``hazard_long_combine_one``, ``hazard_long_combine_two``
+     - one and two long combines followed by split and unsplit jobs of other
+       sequences, records of each sequence in descriptor order
+   * - ``hazard_marked_append_write_withdrawn``
+     - a younger append whose writes wait at a stalled write channel when an older
+       append of its sequence fails on a write: DEPENDENCY, not committed, nothing
+       of it written
+
 Soak runs
 ---------
 

@@ -53,7 +53,9 @@ ring    | job queue   |<--end---|           |            | walker     |
 - Append path: block-table and source reads, page scales of opened pages
   (amax/448, floored to 2^-126), tail-page scale reads that wait for an older
   job's scale write, exact E4M3 quantization with saturation counts, K, V and
-  scale writes, and a bypass buffer for four jobs. A 16-entry pending-write
+  scale writes, and a bypass buffer of four slots, each freed once the token merge
+  has taken the K of the job's last appended token and the job's reads and writes
+  are answered. A 16-entry pending-write
   tracker of address ranges holds younger jobs' reads of lines that are still
   being written.
 - Query loader with double-buffered Q and the pre-scale factor.
@@ -78,10 +80,16 @@ ring    | job queue   |<--end---|           |            | walker     |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
 | row maximum moving mid-page | 3435 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 and ROWS=32 builds | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 4, ROWS=32 build | 0.758 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 and ROWS=32 builds | 0.604 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.345 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.829 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
+| decode batch, n = 4, ROWS=32 build, before the append slots were freed early | 0.758 tokens per cycle; not rerun, and not run with whole-burst returns | 0.90 | `perf_decode_batch_n4`, `perf_decode_batch_n4_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.648 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.591 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build, before the append slots were freed early | 0.345 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| the same with whole-burst returns, before the append slots were freed early | 0.327 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
+| four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
+| combine read rate, one job of 120 partitions of 32 rows, no other job | 0.613 beats per cycle | 1.5 | `combine_read_rate` in `make test` |
+| decode batch beside a job of 120 partitions and 32 rows that combines | not measured | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -92,6 +100,10 @@ ring    | job queue   |<--end---|           |            | walker     |
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
 the targets require, so every job writes its appended token and takes it by bypass.
+Each runs under both return policies of that model: beats of different bursts
+interleaved on the R channel, and whole bursts back to back (the `_whole` tests).
+At n = 4 the Q, source and other metadata reads of a 128-token job leave a ceiling
+of 0.67 tokens per cycle under the memory model, below the 0.75 target.
 The rates count the KV tokens read from memory. Each perf test prints the read-port
 account of `doc/microarchitecture.rst` (Performance).
 
@@ -124,6 +136,23 @@ them has a path with negative slack. The top has not been synthesized at 32 rows
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
 | every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,024,418 | 3,521,169 | 128 | | sum of the unit rows above |
 
+Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
+constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
+and 50 ps, referenced to a flop's clock pin), and times each routed build at the slow
+(WC) and fast (BC) corners (`doc/synthesis.rst`, Layout). Units over 40,000 cells are
+laid out as sub-modules or at reduced parameters. The builds routed so far, each with
+no unrouted net, no router DRC violation and no negative slack:
+
+| Build | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Measured by |
+|---|---|---|---|---|---|---|---|---|
+| query loader `bza_qload`, 32 rows | 15,107 | 6,146 | 16 | +1.384 ns | +0.049 ns | +1.691 ns | +0.014 ns | `make pnr-qload` |
+| reorder buffer `bza_reorder`, one of four ports | 3,942 | 4,809 | 16 | +1.496 ns | +0.037 ns | +1.689 ns | +0.013 ns | `make pnr-fetch-reorder` |
+| walker translation `bza_walk_xlate` | 7,882 | 863 | 0 | +1.138 ns | +0.089 ns | +1.497 ns | +0.049 ns | `make pnr-walk-xlate` |
+| scheduler issue `bza_sched_issue` | 4,532 | 594 | 0 | +1.380 ns | +0.073 ns | +1.615 ns | +0.051 ns | `make pnr-sched-issue` |
+| softmax running-sum lane `bza_acc_lane` | 3,117 | 339 | 0 | +1.483 ns | +0.050 ns | +1.991 ns | +0.052 ns | `make pnr-softmax-sum` |
+| append divider `bza_append_div`, one of two | 1,716 | 201 | 0 | +1.759 ns | +0.069 ns | +2.125 ns | +0.048 ns | `make pnr-append-div` |
+| interrupt `bza_irq` | 820 | 91 | 0 | +1.652 ns | +0.073 ns | +1.732 ns | +0.054 ns | `make pnr-front-irq` |
+
 ## Layout
 
 | Path | Contents |
@@ -145,9 +174,10 @@ them has a path with negative slack. The top has not been synthesized at 32 rows
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab`, `make test` and
-`make formal`. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys
-with Yices, eqy, g++ and Python 3 with NumPy and ml-dtypes. `.ci/run` installs what
+The test command is `make ci`, which runs `make lint`, `make elab`, `make test`,
+`make formal` and `make coverage`. It needs Verilator 5, slang, Yosys with
+`read_slang`, SymbiYosys with Yices, eqy, g++, ccache and Python 3 with NumPy and
+ml-dtypes. `.ci/run` installs what
 is missing and runs it.
 
 | Target | What it runs |
@@ -157,117 +187,134 @@ is missing and runs it.
 | `make test` | unit testbenches, reference-model self-tests, numerics check, top-level tests, mutants |
 | `make formal` | SymbiYosys proofs and covers of `doc/formal.rst` |
 | `make formal-pdr` | the same proofs with the `abc pdr` engine (outside CI) |
-| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/testplan.rst` (outside CI) |
+| `make coverage` | the unit testbenches and the top-level tests of the CI list, then line and branch coverage of `rtl/` and the cover points of `doc/testplan.rst` from their data; fails below 90% or on a cover point not hit |
+| `make coverage-report` | the coverage report alone, from the data of the last runs |
 | `make soak` | randomized workloads over the seeds of `dv/tests/cases/soak.list` on both builds (outside CI) |
 | `make perf` | throughput runs (outside CI) |
 | `make model` | Murphi models of the append ordering (needs rumur, outside CI) |
 | `make synth` | synthesis of the builds in the synthesis table, with cells, area and macros per instance and slow-corner timing before placement; fails on negative slack (outside CI). `make synth-<build>` runs one build. |
 | `make timing-lane`, `timing-softmax`, `timing-score` | unit synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
+| `make pnr` | layout of every build of `PNR_BUILDS` with the OpenROAD flow, timed at both corners; fails on an unrouted net, a router DRC violation or negative slack (outside CI). `make pnr-<build>` runs one build. |
+| `make netlist-test` | `decode_one_token` in the 8-row harness with the front and query-loader netlists and the platform's cell models (outside CI) |
+| `make netlist-xreset` | the flat top's netlist started from X in Icarus, checking the handshake outputs and `irq` through reset; `netlist-xreset-<build>` does the same on a unit netlist (outside CI) |
 
 `make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
-default. The unit models are compiled at `-O1` by sub-makes that draw on the pool,
-every mutant and every eqy proof is one job of it (a proof runs up to two processes
-of its own), and the top-level harness takes a slot of the pool, through the make
-job server, for each test process it starts. The two top-level models head the
-longest chain. They are started first and compiled at `-O1` with half of `JOBS`
-each, beside the pool, and the unit models and the mutants wait until both are
-built. Drawn from the pool, each of these models got about one compile job while the
-proofs, the elaboration and lint held the other slots. Each unit testbench stops
-with an error when the unit shows no progress (a handshake, response or retirement)
-for a bounded number of cycles. A mutant run that reaches the 900-second limit of
-the mutant script counts as a failure, not as a kill.
+default. Every Verilator model, the two top-level models and the unit models, is
+built with line, branch and cover-point coverage, so each top-level test and each
+unit testbench runs once, with assertions on, and the coverage report is made from
+the data of those runs. The two top-level models head the longest chain. They are
+started first and compiled at `-O1` with half of `JOBS` each, beside the pool, and
+the unit models and the mutants wait until both are built. The harness takes a slot
+of the pool for each test process from a thread that waits on the make job server
+beside the sub-makes, and every mutant and every eqy proof is one job of the pool (a
+proof runs up to two processes of its own). Each unit testbench stops with an error
+when the unit shows no progress for a bounded number of cycles. A mutant run that
+reaches the 900-second limit of the mutant script counts as a failure, not as a kill.
 
-The C++ of the Verilator models is compiled through ccache, which `.ci/run`
-installs, with the cache in `build/ccache`. A mutant's build waits for the
-unmutated model of its test, so that it compiles only the files of the mutated
-module and takes the rest from the cache. The eqy proof of a mutant that has one
-runs as its own job beside the mutant's build and test, and counts only if the test
-passes, so the verdicts are those of a proof run after the test.
+The C++ of the Verilator models is compiled through ccache, with the cache in
+`build/ccache`. A mutant's build waits for the unmutated model of its test, so that
+it compiles only the files of the mutated module and takes the rest from the cache.
+The eqy proof of a mutant that has one runs as its own job beside the mutant's build
+and test, and counts only if the test passes.
 
-| Run of `.ci/run` on a fresh clone, empty `HOME` | Result | Wall time | CPU time |
-|---|---|---|---|
-| 8 cores, other jobs on the machine at a load average of 15 to 32 | passed | 31 min 31 s | 62 min user, 7 min system |
-| 8 cores, other jobs at a load average of 6 to 30 | passed | 20 min 30 s | 63 min user, 7 min system |
-| two cores (`taskset -c 0,1`, `JOBS=2`), other jobs at a load average of 8 to 11, also on those cores | passed | 30 min 21 s | 52 min user, 7 min system |
-| 8 cores, no other jobs (load average 1.5 at the start) | passed | 9 min 6 s | not measured |
-| two cores (`taskset -c 0,1`, `JOBS=2`), no other jobs | passed | 29 min 51 s | not measured |
+| Run of `.ci/run` on a fresh clone, empty `HOME` | Result | Wall time |
+|---|---|---|
+| before coverage was part of `make ci`: 8 cores, no other jobs | passed | 9 min 6 s |
+| before coverage was part of `make ci`: two cores (`taskset -c 0,1`, `JOBS=2`), no other jobs | passed | 29 min 51 s |
+| with coverage: 8 cores, other jobs at a load average of 13 to 30 | CI8_RESULT | CI8_TIME |
 
-The limit is 15 minutes on 8 cores, and the run without other jobs took 9 minutes 6
-seconds. It and the two-core run without other jobs were made after the top-level models lost their waveform tracing, which
-was about a third of their C++. In the first 8-core run the two top-level models
-were built after 13 minutes. The unit models, unit tests and mutants then held most
-of the pool until 30 minutes, and the top-level tests that had not started by then
-ran in the last 2 minutes. Each of the two numerics tests took 8 minutes of wall
-time. The other jobs ran in sessions of their own, and the kernel's autogroup
-scheduling gives every session an equal share of the CPU whatever its nice value, so
-the runs got only part of the cores they were given.
+The limits are 30 minutes on 8 cores and 90 minutes on two cores. The run with
+coverage has not been timed on an idle machine or on two cores. Coverage makes the
+tests 20 to 60% slower on one core, and the model compiles take about as long as
+before.
 
 ## Known issues
 
-- `soak_random` seed 16 fails on the ROWS=32 build (`make soak`, not in CI) because
-  one partition combine outlasts the test's limit, not because the block hangs. The
-  draw gives a descriptor ring of 4 entries, a read latency of 89 to 406 cycles and
-  a job of 4 query tokens (32 rows) split into 120 partitions. Its combine starts at
-  about cycle 159,200 and reads 32 times 120 units of 17 beats (65,280 beats). The
-  descriptor ring stays full for 200,000 cycles, and the test stops at cycle
-  355,728, before the last row of this combine. The combiner keeps at most 8 units
-  (136 beats) in flight, so it reads about 0.3 beats per cycle. Each port was idle
-  in 89% of the 20,000 cycles after the stop and had one or two bursts outstanding
-  at their end. A row is merged every 5,300 to 8,300 cycles, and the last row at
-  about cycle 377,100. The write-back retires partitions in order, so its 8
-  partition slots fill behind the combining job, and no job read KV data in the
-  20,000 cycles after the stop. With the ring limit raised to 6,000,000 cycles in a
-  copy of the testbench, the run goes on. By cycle 1,646,000 it had started 11 more
-  combines, four of them with 120 partitions, and all but the last had ended. That
-  run was stopped there for time, so whether the whole seed passes with a higher
-  limit is not known. The requirements give no figure for the combine rate, and the
-  hold of every other job behind a long combine is a weakness of the block. The
-  combiner's window was left at 8 units, because a wider one holds more of the
-  reorder slots that KV, block-table and scale reads also use (see the sustained
-  read rate below), and its cost needs perf runs to judge. Seed 16 passes on the
-  ROWS=8 build, where a job has at most 8 rows.
-- Sustained read rate misses both targets. The decode batch reaches 0.797 tokens
-  per cycle against 0.90 (0.758 with four query tokens). Almost every idle R-channel
+- The partition combine is slow, and a long combine holds back every other job. One
+  job of 120 partitions of 32 rows reads its 65,280 scratch beats at 0.61 beats per
+  cycle against the 1.5 that the specification asks for (`combine_read_rate`). A
+  batch of 64 decode jobs submitted as such a combine starts completes no job in the
+  108,837 cycles of the combine (`combine_beside_decode_short`), because the
+  write-back unit retires partitions in order and its 8 partition slots fill behind
+  the combining job. `soak_random` seed 16 on the ROWS=32 build (`make soak`) fails
+  for the same reason: its test stops on the ring limit during a 120-partition combine,
+  not on a hang. One redesign of the write-back unit was tried and not kept: it gave
+  the combine two combiners and a 12-burst window, and retired a split job's last
+  partition from a combine set, so other jobs retired during a combine. It reached
+  0.83 beats per cycle, but `numerics_zero_mean` hung when the drain of a split job
+  waited for a set that frees only after its job's output writes, while the combines
+  that would free it read behind a held R channel. A combine reads through one
+  metadata requester, which the hub serves at one beat per cycle, and merges one beat
+  per cycle, so the 1.5 needs a second response path and a two-beat merge, and the
+  window must leave response regions for the walker, the query loader and the append
+  path (`doc/design_review.rst`, DR20 and DR21). The long-combine comparison
+  `combine_beside_decode` (`make perf`) has not been run.
+- Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
+  cycle against 0.90 (0.829 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
   latency or by complete bursts that wait for in-order consumption, and the 0.90
-  target also equals the whole port supply that the R-channel stalls leave before
-  any metadata is read. Back-to-back 128-token jobs reach 0.604 against 0.75
-  (0.345 with four query tokens). There the token merge waits for each job's
-  appended token, which is ready about 340 cycles after the job starts, because its
-  block-table read and then its tail-page scale read each wait behind KV reads;
-  with four query tokens, query and drain credits and reorder slots take most idle
-  cycles. `doc/microarchitecture.rst` (Performance) gives the account of each run.
-  The perf tests are in `dv/tests/cases/known_issues.list`.
+  target also equals the whole port supply that the R-channel stalls leave before any
+  metadata is read. Back-to-back 128-token jobs reach 0.648 against 0.75 (0.591 with
+  whole-burst returns). An append slot is now freed when the token merge takes the
+  job's last appended token, so a slot lives exactly as long as its partition stays in
+  the fetch path (about 770 cycles), and the four fetch slots set the same bound as
+  the four append slots did: four partitions of 128 tokens in 770 cycles is 0.665,
+  against the 683 cycles that 0.75 allows. The n = 4 runs were last measured before
+  this change (0.758 for the decode batch, 0.345 and 0.327 for the short jobs), and at
+  n = 4 the Q and metadata reads of a 128-token job leave a ceiling of 0.67 under the
+  memory model. The decode batch at n = 4 has not been run with whole-burst returns.
+  `doc/microarchitecture.rst` (Performance) gives the account of each run. The perf
+  tests are in `dv/tests/cases/known_issues.list`.
+- `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
+  source read before the first of them writes output. A fifth job enters the fetch
+  path only when the first leaves it (four fetch slots), and its block-table read and
+  reservation then take longer than the first job needs to reach its first output
+  write. `append_slots_recycled` shows four jobs overlapping with every slot freed
+  before its job ends.
+- Layout (`make pnr`) has routed 6 of its 32 builds, all passing. The query loader
+  and the write-back serializer were still in detailed routing when these figures were
+  taken, the other 24 builds have not been run, and `make pnr` has not run as a whole.
+  The job table, the metadata hub, the append bypass buffer and the write-back
+  combiner, divider and converter have no parameter that brings them near 40,000
+  cells, so they are not laid out, and neither is the glue logic of each unit's top
+  module. The full-size design is not laid out. The port delays of `syn/pnr.sdc` are
+  referenced to a flop's clock pin, which assumes a clock tree balanced across units.
+- Netlist checks are partial. The harness needs at least 8 rows, and an 8-row flat top
+  (about 8.7 M cells) does not fit this machine's simulators, so `make netlist-test`
+  runs `decode_one_token` with only the front and query-loader netlists in place of
+  their RTL. The reset check from X in Icarus has passed on the front, query-loader and
+  write-arbiter netlists. On the flat top it has not run, because the top's synthesis
+  was stopped unfinished after more than three hours on the loaded machine.
 - The top has not been synthesized at 32 rows. Its front end would elaborate the PV
   array at 32 rows, which alone took 41 minutes in `make synth-pv`, and it would map
   the softmax and write-back whole, because units with interface ports cannot be
   boxed. The largest top synthesized is at 2 rows, flat (`make synth-top
   SYNTH_ROWS=2`, 95 minutes at 7.7 GB, and a timing report that needs more than
   11 GB) and with its rows boxed (`make synth-top-boxed`). The PV and score arrays
-  are timed at 32 rows only through row models, not flat. `make synth-pv` and both
-  top builds were run before `drain_valid_q` of `bza_pv` gave the free priority over
-  the load, and the top builds also before the metadata hub kept a per-beat error
-  bit for descriptor reads; they have not been rerun. Only setup is checked before
-  placement, and no layout has been run.
-- `make coverage` is not part of `make ci`, because on its own it took 19 minutes
-  with at most three processes at a time on the shared 8-core machine.
+  are timed at 32 rows only through row models, not flat. `make synth-pv`, both top
+  builds, the fetch unit, the append path and the write-back unit were run before the
+  latest changes to their RTL and have not been rerun. Only setup is checked before
+  placement.
+- The soak was last run before the append slots were freed early: 29 of the 80 lines
+  of `soak.list` decided in that run, all passing, with seed 1 on ROWS=32 stopped by
+  the wall-clock limit on the loaded machine. Seed 16 had not been decided.
 - Progress of the write tracker and the reorder buffer is proved only under an
   assumed bound on their environment: every tracker entry is freed or released, and
   every reorder burst ends and is released, within a bound of at most 1,023 cycles
   (63 cycles in the `abc pdr` runs). That the memory and the compute side keep such
-  a bound is not proved, and the proved bounds on a full table are not tight.
-- The bypass buffer (four jobs of four tokens) is 32 kbit of flops rather than a
-  RAM macro, because the token merge looks it up combinationally.
-- The partition combiner assumes that a started job's partitions reach it back to
-  back, which the scheduler guarantees, and the write-back unit retires partitions
-  in order, so a long combine delays later retirements.
-- The coverage figures and the soak runs (47 of the 80 lines of `soak.list`) were
-  taken before the last changes to the PV array and the metadata hub and have not
-  been repeated since.
-- The top-level harness polls the make job server for a slot every 20 ms and loses
-  to the sub-makes that wait on it, so in `make ci` most top-level tests start only
-  after the mutants have finished.
-- `bza_score_chk` checks the input-valid and swap copies of row 0 only.
+  a bound is not proved, and the proved bounds on a full table are not tight. Their
+  simulation assertions (`a_ready_in_time`, `a_room_in_time`) take as their bound the
+  longest hold seen so far in the run, so they check the proved implication but do
+  not catch an entry or slot that is never freed; the cycle watchdogs of the tests do.
+- Only `hazard_marked_append_write_withdrawn` withdraws an append write address, and
+  that it was withdrawn at the arbiter is inferred from the port timing.
+- The bypass buffer (four slots of four tokens) is 32 kbit of flops rather than a RAM
+  macro, because the token merge looks it up combinationally. The Murphi model of the
+  append ordering and `doc/ordering_model.rst` still hold a bypass slot until the
+  job's completion.
+- The eqy proof of mutant M11 is close to the 900-second limit of the mutant script
+  on a loaded machine, and exceeded it once under a load average above 20.
 - `bza_softmax` built on its own does not elaborate below 32 rows, because its
-  interface ports keep the width of 32 rows. Reduced builds take
-  `bza_softmax_rows` as their top.
+  interface ports keep the width of 32 rows, and `bza_wb`, `bza_wb_conv` and
+  `bza_qload` do not elaborate at one row. Reduced builds take `bza_softmax_rows` as
+  their top.
