@@ -57,6 +57,30 @@ void wide_to_bytes(const Wide &wide, uint8_t *bytes) {
   read_out[K].arburst = top.m_axi_rd##K##_arburst;  \
   read_out[K].rready = top.m_axi_rd##K##_rready
 
+int Bench::built_ = 0;
+
+namespace {
+
+#if VM_COVERAGE
+// the list runner starts every test as a process of its own, so each writes its own file
+void write_coverage(VerilatedContext &context) {
+  std::string path = context.coverageFilename();
+  const size_t suffix = path.rfind(".dat");
+  path.insert(suffix == std::string::npos ? path.size() : suffix, "_" + bench_options.test_name);
+  context.coveragep()->write(path);
+}
+#endif
+
+}  // namespace
+
+void Bench::write_empty_coverage() {
+#if VM_COVERAGE
+  VerilatedContext context;
+  if (bench_options.argc > 0) context.commandArgs(bench_options.argc, bench_options.argv);
+  write_coverage(context);
+#endif
+}
+
 Bench::Bench(uint64_t seed)
     : rng(seed),
       mem(splitmix64(seed ^ 0x3E3)),
@@ -65,6 +89,7 @@ Bench::Bench(uint64_t seed)
       regs(splitmix64(seed ^ 0xA11)),
       sb(mem, ref, axi, cycle_),
       sw(*this) {
+  built_++;
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);
   context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF) | 1);
@@ -107,11 +132,7 @@ Bench::~Bench() {
 #endif
   top_->final();
 #if VM_COVERAGE
-  // the list runner starts every test as a process of its own, so each writes its own file
-  std::string path = context_->coverageFilename();
-  const size_t suffix = path.rfind(".dat");
-  path.insert(suffix == std::string::npos ? path.size() : suffix, "_" + bench_options.test_name);
-  context_->coveragep()->write(path);
+  write_coverage(*context_);
 #endif
   Report::get().set_cycle_source(nullptr);
 }

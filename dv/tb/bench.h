@@ -44,6 +44,11 @@ class Bench {
   Bench &operator=(const Bench &) = delete;
 
   static constexpr int rows() { return BZA_ROWS; }
+
+  // A coverage build writes one data file per test. A test that never builds a model,
+  // such as a check of the memory model alone, writes an empty one.
+  static int built() { return built_; }
+  static void write_empty_coverage();
   uint64_t cycle() const { return cycle_; }
   bool in_reset() const { return !rst_n_; }
   bool irq() const { return irq_; }
@@ -83,6 +88,7 @@ class Bench {
   void edge();
 
   std::unique_ptr<VerilatedContext> context_;
+  static int built_;
   std::unique_ptr<Vbza_top> top_;
 #if VM_TRACE
   std::unique_ptr<VerilatedFstC> trace_;

@@ -136,6 +136,7 @@ int run_one(const Args &args, int argc, char **argv) {
   } catch (const std::exception &failure) {
     report.error("exception: %s", failure.what());
   }
+  if (!tb::Bench::built()) tb::Bench::write_empty_coverage();
   if (report.errors() == 0) {
     printf("RESULT PASS\n");
     return 0;
