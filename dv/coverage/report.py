@@ -19,8 +19,11 @@ def passing(logs, data):
     # a top-level test that passed wrote NAME.BUILD.dat beside its log NAME.BUILD.log
     runs = {}
     for log in sorted(logs.glob("*.log")):
-        results = [line for line in log.read_text(errors="replace").splitlines() if line.startswith("RESULT ")]
-        if results and results[-1] == "RESULT PASS":
+        lines = log.read_text(errors="replace").splitlines()
+        results = [line for line in lines if line.startswith("RESULT ")]
+        if results and results[-1] == "RESULT PASS" and "coverage: no model built" in lines:
+            print(f"coverage: {log.name} passed without building a model, it has no data")
+        elif results and results[-1] == "RESULT PASS":
             runs[log.stem] = data / f"{log.stem}.dat"
         else:
             print(f"coverage: {log.name} did not pass, its data is left out")

@@ -136,7 +136,10 @@ int run_one(const Args &args, int argc, char **argv) {
   } catch (const std::exception &failure) {
     report.error("exception: %s", failure.what());
   }
-  if (!tb::Bench::built()) tb::Bench::write_empty_coverage();
+  if (!tb::Bench::built()) {
+    tb::Bench::write_empty_coverage();
+    printf("coverage: no model built\n");
+  }
   if (report.errors() == 0) {
     printf("RESULT PASS\n");
     return 0;

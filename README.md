@@ -70,9 +70,9 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 94 of 94 pass | all | `make test` |
+| top-level tests, CI list | 107 of 110 pass; `append_overlap_five_jobs`, `combine_read_rate` and `combine_beside_decode_short` fail as known issues | all | `make test` |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
-| soak, 47 of the 80 lines of `dv/tests/cases/soak.list` | 46 of 47 pass; seed 16 on the ROWS=32 build fails | all | `make soak` (part of its list) |
+| soak, `dv/tests/cases/soak.list` (80 lines), last run before the append slots were freed early | 29 lines decided, all passing; seed 16 on the ROWS=32 build failed in the run before that | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
@@ -93,9 +93,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants, first draw (M01 to M30) | 26 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
-| mutants of the write tracker and append unit (M31 to M36) | 6 killed | at most 2 waived in the whole table | `make mutants MUTANT_UNITS="tracker append"` |
-| line and branch coverage of `rtl/` | lines 99.8% (1266 of 1269), branches 99.5% (1460 of 1468), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` |
+| mutants M01 to M36 | 32 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
+| line and branch coverage of `rtl/` | lines 99.8% (1270 of 1273), branches 99.5% (1470 of 1478), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
@@ -221,10 +220,15 @@ and test, and counts only if the test passes.
 |---|---|---|
 | before coverage was part of `make ci`: 8 cores, no other jobs | passed | 9 min 6 s |
 | before coverage was part of `make ci`: two cores (`taskset -c 0,1`, `JOBS=2`), no other jobs | passed | 29 min 51 s |
-| with coverage: 8 cores, other jobs at a load average of 13 to 30 | CI8_RESULT | CI8_TIME |
+| with coverage: 8 cores, other jobs at a load average of 6 to 17 | failed at the coverage report, see below | 25 min 28 s |
 
-The limits are 30 minutes on 8 cores and 90 minutes on two cores. The run with
-coverage has not been timed on an idle machine or on two cores. Coverage makes the
+The limits are 30 minutes on 8 cores and 90 minutes on two cores. In the run with
+coverage every test, unit testbench, proof and mutant passed, and the coverage report
+refused the empty data file of `axi_mem_return_policies`, which builds no model. The
+harness now marks such a test in its log and the report leaves it out. That report,
+made again on the data of the same run, passed with the figures above. The full run
+was not repeated after the fix, and the run with coverage has not been timed on an
+idle machine or on two cores. Coverage makes the
 tests 20 to 60% slower on one core, and the model compiles take about as long as
 before.
 
