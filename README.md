@@ -221,14 +221,15 @@ and test, and counts only if the test passes.
 | before coverage was part of `make ci`: 8 cores, no other jobs | passed | 9 min 6 s |
 | before coverage was part of `make ci`: two cores (`taskset -c 0,1`, `JOBS=2`), no other jobs | passed | 29 min 51 s |
 | with coverage: 8 cores, other jobs at a load average of 6 to 17 | failed at the coverage report, see below | 25 min 28 s |
+| with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), every other process held off those cores | passed | 74 min 24 s |
 
 The limits are 30 minutes on 8 cores and 90 minutes on two cores. In the run with
 coverage every test, unit testbench, proof and mutant passed, and the coverage report
 refused the empty data file of `axi_mem_return_policies`, which builds no model. The
 harness now marks such a test in its log and the report leaves it out. That report,
-made again on the data of the same run, passed with the figures above. The full run
-was not repeated after the fix, and the run with coverage has not been timed on an
-idle machine or on two cores. Coverage makes the
+made again on the data of the same run, passed with the figures above. The two-core
+run was made after that fix, on the same tree, and passed with the same coverage
+figures. The run with coverage has not been timed on an idle 8-core machine. Coverage makes the
 tests 20 to 60% slower on one core, and the model compiles take about as long as
 before.
 
