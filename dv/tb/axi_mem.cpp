@@ -77,10 +77,11 @@ bool AxiMemory::any_error(uint64_t addr, size_t len, bool write) const {
   return resp == kRespSlverr || resp == kRespDecerr;
 }
 
-int AxiMemory::draw_latency(Rng &rng, uint64_t lo, uint64_t hi) const {
+int AxiMemory::draw_latency(Rng &rng, uint64_t lo, uint64_t hi, bool write) const {
   int latency = static_cast<int>(rng.range(config.latency_min, config.latency_max));
   for (const auto &rule : latency_rules)
-    if (overlaps(lo, hi, rule.lo, rule.hi)) latency += rule.extra;
+    if (overlaps(lo, hi, rule.lo, rule.hi) && rule.applies != (write ? Transfers::kReads : Transfers::kWrites))
+      latency += rule.extra;
   return latency;
 }
 
@@ -305,7 +306,7 @@ void AxiMemory::accept_read(int p, const ReadPortOut &out, uint64_t cycle) {
   for (const auto &rule : error_rules)
     if (!rule.write && rule.whole_burst && overlaps(burst.addr, burst.end(), rule.lo, rule.hi))
       burst.error_burst = true;
-  burst.ready_cycle = cycle + draw_latency(port.rng, burst.addr, burst.end());
+  burst.ready_cycle = cycle + draw_latency(port.rng, burst.addr, burst.end(), false);
 
   port.stats.bursts++;
   port.bursts.push_back(burst);
@@ -383,7 +384,7 @@ void AxiMemory::apply_beat(WriteBurst &burst, const uint8_t *data, uint64_t stro
     burst.held.clear();
     Response response;
     response.burst = burst;
-    response.ready_cycle = cycle + draw_latency(write_.rng, burst.addr, burst.end());
+    response.ready_cycle = cycle + draw_latency(write_.rng, burst.addr, burst.end(), true);
     write_.responses.push_back(response);
     write_.bursts.pop_front();
   }

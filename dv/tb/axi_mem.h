@@ -86,11 +86,14 @@ struct ErrorRule {
   bool whole_burst = false;
 };
 
-// extra first-beat latency for bursts that overlap [lo, hi)
+enum class Transfers { kAll, kReads, kWrites };
+
+// extra first-beat latency for bursts that overlap [lo, hi), or write-response latency
 struct LatencyRule {
   uint64_t lo = 0;
   uint64_t hi = 0;
   int extra = 0;
+  Transfers applies = Transfers::kAll;
 };
 
 struct ReadBurst {
@@ -229,7 +232,7 @@ class AxiMemory {
     uint64_t beats = 0;
   };
 
-  int draw_latency(Rng &rng, uint64_t lo, uint64_t hi) const;
+  int draw_latency(Rng &rng, uint64_t lo, uint64_t hi, bool write) const;
   size_t choose_burst(ReadPort &port, const std::vector<size_t> &eligible) const;
   void accept_read(int port, const ReadPortOut &out, uint64_t cycle);
   void accept_write_address(const WritePortOut &out, uint64_t cycle);
