@@ -181,6 +181,54 @@ These top-level tests of the CI list check rules that cross units.
        append of its sequence fails on a write: DEPENDENCY, not committed, nothing
        of it written
 
+Translation ahead of the fetch slot
+-----------------------------------
+
+These tests queue short jobs behind four jobs of three partitions each, which take
+the four fetch slots, so that the block-table lines and scale pairs of the jobs
+behind them can be read before those jobs reach the fetch path. They run on the
+ROWS=8 harness with a partition length of 64, and every job that ends OK is
+compared byte for byte with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``ahead_fault_table_entry``, ``ahead_fault_scale``,
+       ``ahead_fault_table_slverr``, ``ahead_fault_scale_decerr``
+     - one sequence with an invalid block-table entry, an invalid V scale, SLVERR
+       on its second block-table line, or DECERR on a scale pair. Its two jobs that
+       need the faulting block end with TABLE_FAULT, SCALE_FAULT or READ_ERROR, and
+       its two jobs that stop one block short of it end OK. ``ERR_ADDR`` names the
+       entry, the scale pair plus 4, or the first address of the failing burst, and
+       the failing line is read only by the jobs that need it.
+   * - ``ahead_fault_mixed``
+     - the four faults in one queue, with the first-error log naming one of the
+       faulting jobs and its own address
+   * - ``ahead_abort_sweep``
+     - two queued jobs, one of three partitions with a younger job of its sequence
+       behind it and one unsplit, aborted at nine times from the doorbell to after
+       the record of the first. A target that is in the job table before its abort
+       is written, and whose last write is answered after the abort is accepted,
+       must end ABORTED.
+   * - ``ahead_reset_middle``
+     - a reset once every descriptor of the queue has been fetched and another when
+       half of a second queue has completed, each with a ``STATUS`` read in the
+       first cycle after reset, then a fresh queue
+   * - ``ahead_tail_scale_written``
+     - three sequences whose older job appends the first token of a new page, one
+       of them on KV head 1 and one in a job's second partition. Younger jobs queued
+       behind the fetch slots read that token, append the next one with the page's
+       scale and read both. The stale scale pair is invalid, every read and write
+       takes 167 cycles, ``bvalid`` is withheld in 30% of cycles and the pair's
+       write response comes 1,500 cycles later still.
+   * - ``ahead_shared_prefix``
+     - four blocks of one sequence are the prefix of four others and are read by
+       12 jobs, while the owning sequence appends eight tokens to its own tail page
+       and opens the next page
+
 Soak runs
 ---------
 

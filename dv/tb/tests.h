@@ -43,5 +43,7 @@ void check_first_error(Bench &bench, uint8_t status, uint16_t index, uint64_t lo
 void check_counter(Bench &bench, int counter, uint32_t want, const char *name);
 uint64_t read_bursts_in(const Bench &bench, uint64_t lo, uint64_t hi);
 void heavy_backpressure(Bench &bench);
+// reset in mid-traffic, a STATUS read in the first cycle after it, and the state after reset
+void reset_and_check(Bench &bench);
 
 }  // namespace tb
