@@ -229,6 +229,62 @@ compared byte for byte with the reference model.
        12 jobs, while the owning sequence appends eight tokens to its own tail page
        and opens the next page
 
+Background combine
+------------------
+
+These tests check that a split job combines after its partial writes are answered
+and that other jobs go on while combines run, queue or are cut short. All but
+``combine_read_rate_whole`` run on the ROWS=8 harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``combine_sibling_write_error``
+     - a partial write answered with SLVERR (the middle partition of six) and then
+       one answered with DECERR (the last of four), each 1,500 cycles after its
+       siblings. The job ends WRITE_ERROR, ``ERR_ADDR`` is the failing burst's
+       address, no scratch read of the job precedes the last partial write
+       response, and a younger job of its sequence and jobs of other sequences are
+       exact. Output writes of the failed job after the error are counted and not
+       failed, because the specification leaves its outputs undefined. As in every
+       test, no write of a job may follow its record.
+   * - ``combine_abort_queued``
+     - a job of 12 partitions followed by two split jobs that become ready to
+       combine while its combine reads. The second job is aborted while it waits,
+       and then, in fresh runs, in every stretch of its life measured without an
+       abort (KV issue, drain, waiting, scratch reads, output writes, and the
+       merge of its last rows). An abort accepted after its first KV read and
+       before its last write response must end it ABORTED.
+   * - ``combine_queue_full``
+     - 24 jobs of two or three partitions of 32 tokens beside 24 unsplit append
+       jobs of other sequences, with scratch reads answered 1,000 cycles later than
+       other reads so that ready jobs pile up. Every job is
+       exact, and while split jobs combine no stretch without an unsplit record
+       exceeds 3,000 cycles.
+   * - ``combine_reset_sweep``
+     - resets during a combine of 32 partitions at its first scratch read, at a
+       quarter, half and three quarters of its lines, at its last line and at its
+       first output write, each with a ``STATUS`` read in the first cycle after
+       reset, then a fresh batch
+   * - ``combine_read_rate_whole``
+     - ``combine_read_rate`` under the whole-burst return policy
+   * - ``combine_beside_decode_saturated_short``
+     - a combine of 240 partitions of 8 rows while software keeps 16 decode jobs of
+       256 to 1,024 tokens pending. While the combine reads, no stretch without a
+       decode record exceeds 10,000 cycles. The test derives the bound from the bus
+       rules and the memory model next to its constant.
+
+Each test of both sections was run once on the ROWS=8 harness, and
+``combine_read_rate_whole`` on the ROWS=32 harness. Three fail as known issues,
+because the combine reads slowly and holds back other jobs:
+``combine_read_rate_whole`` reads 0.611 beats per cycle, ``combine_queue_full``
+goes 4,875 cycles without an unsplit record, and
+``combine_beside_decode_saturated_short`` completes no decode job during the 55,119
+cycles of its combine. The others pass.
+
 Soak runs
 ---------
 
