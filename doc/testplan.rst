@@ -181,6 +181,110 @@ These top-level tests of the CI list check rules that cross units.
        append of its sequence fails on a write: DEPENDENCY, not committed, nothing
        of it written
 
+Translation ahead of the fetch slot
+-----------------------------------
+
+These tests queue short jobs behind four jobs of three partitions each, which take
+the four fetch slots, so that the block-table lines and scale pairs of the jobs
+behind them can be read before those jobs reach the fetch path. They run on the
+ROWS=8 harness with a partition length of 64, and every job that ends OK is
+compared byte for byte with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``ahead_fault_table_entry``, ``ahead_fault_scale``,
+       ``ahead_fault_table_slverr``, ``ahead_fault_scale_decerr``
+     - one sequence with an invalid block-table entry, an invalid V scale, SLVERR
+       on its second block-table line, or DECERR on a scale pair. Its two jobs that
+       need the faulting block end with TABLE_FAULT, SCALE_FAULT or READ_ERROR, and
+       its two jobs that stop one block short of it end OK. ``ERR_ADDR`` names the
+       entry, the scale pair plus 4, or the first address of the failing burst, and
+       the failing line is read only by the jobs that need it.
+   * - ``ahead_fault_mixed``
+     - the four faults in one queue, with the first-error log naming one of the
+       faulting jobs and its own address
+   * - ``ahead_abort_sweep``
+     - two queued jobs, one of three partitions with a younger job of its sequence
+       behind it and one unsplit, aborted at nine times from the doorbell to after
+       the record of the first. A target that is in the job table before its abort
+       is written, and whose last write is answered after the abort is accepted,
+       must end ABORTED.
+   * - ``ahead_reset_middle``
+     - a reset once every descriptor of the queue has been fetched and another when
+       half of a second queue has completed, each with a ``STATUS`` read in the
+       first cycle after reset, then a fresh queue
+   * - ``ahead_tail_scale_written``
+     - three sequences whose older job appends the first token of a new page, one
+       of them on KV head 1 and one in a job's second partition. Younger jobs queued
+       behind the fetch slots read that token, append the next one with the page's
+       scale and read both. The stale scale pair is invalid, every read and write
+       takes 167 cycles, ``bvalid`` is withheld in 30% of cycles and the pair's
+       write response comes 1,500 cycles later still.
+   * - ``ahead_shared_prefix``
+     - four blocks of one sequence are the prefix of four others and are read by
+       12 jobs, while the owning sequence appends eight tokens to its own tail page
+       and opens the next page
+
+Background combine
+------------------
+
+These tests check that a split job combines after its partial writes are answered
+and that other jobs go on while combines run, queue or are cut short. All but
+``combine_read_rate_whole`` run on the ROWS=8 harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``combine_sibling_write_error``
+     - a partial write answered with SLVERR (the middle partition of six) and then
+       one answered with DECERR (the last of four), each 1,500 cycles after its
+       siblings. The job ends WRITE_ERROR, ``ERR_ADDR`` is the failing burst's
+       address, no scratch read of the job precedes the last partial write
+       response, and a younger job of its sequence and jobs of other sequences are
+       exact. Output writes of the failed job after the error are counted and not
+       failed, because the specification leaves its outputs undefined. As in every
+       test, no write of a job may follow its record.
+   * - ``combine_abort_queued``
+     - a job of 12 partitions followed by two split jobs that become ready to
+       combine while its combine reads. The second job is aborted while it waits,
+       and then, in fresh runs, in every stretch of its life measured without an
+       abort (KV issue, drain, waiting, scratch reads, output writes, and the
+       merge of its last rows). An abort accepted after its first KV read and
+       before its last write response must end it ABORTED.
+   * - ``combine_queue_full``
+     - 24 jobs of two or three partitions of 32 tokens beside 24 unsplit append
+       jobs of other sequences, with scratch reads answered 1,000 cycles later than
+       other reads so that ready jobs pile up. Every job is
+       exact, and while split jobs combine no stretch without an unsplit record
+       exceeds 3,000 cycles.
+   * - ``combine_reset_sweep``
+     - resets during a combine of 32 partitions at its first scratch read, at a
+       quarter, half and three quarters of its lines, at its last line and at its
+       first output write, each with a ``STATUS`` read in the first cycle after
+       reset, then a fresh batch
+   * - ``combine_read_rate_whole``
+     - ``combine_read_rate`` under the whole-burst return policy
+   * - ``combine_beside_decode_saturated_short``
+     - a combine of 240 partitions of 8 rows while software keeps 16 decode jobs of
+       256 to 1,024 tokens pending. While the combine reads, no stretch without a
+       decode record exceeds 10,000 cycles. The test derives the bound from the bus
+       rules and the memory model next to its constant.
+
+Each test of both sections was run once on the ROWS=8 harness, and
+``combine_read_rate_whole`` on the ROWS=32 harness. Three fail as known issues,
+because the combine reads slowly and holds back other jobs:
+``combine_read_rate_whole`` reads 0.611 beats per cycle, ``combine_queue_full``
+goes 4,875 cycles without an unsplit record, and
+``combine_beside_decode_saturated_short`` completes no decode job during the 55,119
+cycles of its combine. The others pass.
+
 Soak runs
 ---------
 
