@@ -622,11 +622,32 @@ written.
 Scratch partials
 ~~~~~~~~~~~~~~~~
 
-A job whose context spans more than one partition writes one partial per partition
-p at ``scratch_ptr + 34816 p``. Within it, row r (0 to 8n - 1) is at offset
-1088 r and holds FP64 words: the reference maximum M at +0, the sum at +8, zero at
-+16 to +63, and accumulator d at +64 + 8d. An empty row is written as M = minus
-infinity, sum and accumulators +0.
+A job with P > 1 partitions writes one 1088-byte record for every partition p and
+row r (0 to 8n - 1) at ``scratch_ptr + 1088 (P r + p)``. The P records of a row are
+therefore contiguous, in partition order, and the job's scratch area is 8704 n P
+bytes. A record holds FP64 words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Offset
+     - Word
+   * - +0
+     - M, the row's reference maximum in the partition (minus infinity when the row
+       is empty there)
+   * - +8
+     - the row's sum
+   * - +16
+     - in the row's last record (p = P - 1), M*, the largest M of the row over all
+       partitions of the job (minus infinity when every one is empty); zero in the
+       other records
+   * - +24 to +63
+     - zero
+   * - +64 + 8d
+     - accumulator d (0 to 127)
+
+An empty row is written with M = minus infinity and the sum and accumulators +0.
 
 The scratch area of a job belongs to that job from its validation to its completion
 record. Software must not let the scratch areas of two jobs overlap while both are
@@ -856,13 +877,28 @@ Each scaling by a power of two and each add follows IEEE 754, including gradual
 underflow (a scaling is exact unless its result is subnormal). For a job with one
 partition, M*, sum* and acc* are that partition's values.
 
-Scratch reads of a combine are metadata bursts (IDs 8 to 15), one burst of 17 beats
-per row of a partial, or two where the row crosses a 4 KB boundary, and take no more of a port's outstanding bursts than the
-metadata share of the bus rules. Under the memory model below, with no other job
-reading, a combine of 120 partitions of 32 rows reads at least 1.5 beats per cycle
-summed over the four ports. A combine holds back no other job: partitions of other
-jobs are computed, written and retired while it runs, and only the records of the
-combining job's own sequence wait for its record.
+A combine reads the rows of its job in order. For each row it reads the first beat
+of the row's last record, which holds M*, and then the row's 17P beats in address
+order, in bursts of at most 32 beats that do not cross a 4 KB boundary. These are
+metadata bursts (IDs 8 to 15). A combine has at most 3 bursts outstanding on each
+port, so with the metadata share of the bus rules at least one metadata burst of
+every port remains for the block's other metadata reads. Under the memory model
+below and under both return policies, with no other job reading, a combine of 120
+partitions of 32 rows reads at least 1.5 beats per cycle summed over the four
+ports, from its first scratch read to its last scratch beat.
+
+A combine holds back no other job. Partitions of other jobs are computed, written
+and retired while it runs, and only the records of the combining job's own
+sequence wait for its record. The record of a job that combines is written after
+every scratch read and every output and log-sum-exp write of its combine has
+completed.
+
+A read error on any scratch beat is a READ_ERROR of the job, with the first address
+of the failing burst in ``ERR_ADDR``. Once a job is marked failed or aborted, its
+combine issues no further scratch read and no further output or log-sum-exp write.
+Reads already issued are received and discarded, and a write burst whose address
+was issued before the mark completes with its data. The outputs of such a job are
+undefined, as for every job whose status is not OK.
 
 Output and log-sum-exp
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -930,6 +966,10 @@ resource.
      - Configuration is copied per job at validation (see Registers).
    * - software writes to KV pages, tables or Q of a running job
      - Undefined data for that job; no effect on other jobs.
+   * - partial writes and combine reads of one job
+     - Every partial write is acknowledged before the first combine read of the
+       job, so the combine reads what the partitions wrote (see Combining
+       partitions).
    * - scratch areas of two jobs in the job table that overlap
      - Undefined data for both jobs (see Scratch partials).
 

@@ -68,9 +68,11 @@ order: the walker (all block-table and scale reads answered), the query loader (
 reads answered and the shadow set committed), the KV fetch unit (the partition's
 final token has left the merge stage and every burst of the partition has
 completed) and the write-back unit (drained partition written and acknowledged, or
-kill seen). A partition leaves the fetch path with its KV fetch retirement. The
-scheduler ends a job on ``bza_jobend_if`` when every issued partition has all four
-retirements and the job has no partition left to issue.
+kill seen). The write-back pulse of a split job's last partition is the exception:
+it is sent when the job's combine has ended, out of order with the other
+partitions (see Partition combine). A partition leaves the fetch path with its KV
+fetch retirement. The scheduler ends a job on ``bza_jobend_if`` when every issued
+partition has all four retirements and the job has no partition left to issue.
 
 The job queue writes completion records in the order in which jobs become ready
 for them. A job is ready when it has ended, when its ``append_done`` has arrived
@@ -154,7 +156,8 @@ is working on:
   query credits stay in step;
 * the write-back unit stops issuing writes of the job (bursts already started
   finish with their remaining beats) and retires the partition once every write
-  it issued is acknowledged.
+  it issued is acknowledged, and cancels the job's combine at whatever stage it
+  has reached (see Partition combine).
 
 A job that is killed before it is dispatched ends in the job queue, unless it has
 ``append`` set. A killed append job goes on to the scheduler, which drops it and
@@ -440,6 +443,371 @@ until the V pull of the job's last appended token or the job's ``job_end``, in
 ``BYPASS_JOBS`` slots. A slot may take the next job once the K of its last token
 has been taken, while that V pull is still owed (:doc:`append`, slot freeing). A killed job's
 kill token replaces its bypass tokens as it does memory tokens.
+
+Partition combine
+-----------------
+
+The write-back unit drains every partition in issue order. A partition of a job with
+one partition is divided and written as the job's output. Every partition of a split
+job, its last one included, is converted to FP64 and written to scratch, and retires
+from the drain path once its partial writes are answered, as any partition does.
+The combine runs beside the drain path as an engine of its own. A split job enters
+it when its last partition retires, and no drain, write-back slot or drain-path
+write waits for a combine. The combine reads the partials back, merges them,
+and hands complete rows to the normalization that both paths share.
+
+.. list-table:: Combine stages
+   :header-rows: 1
+   :widths: 17 15 40 28
+
+   * - Stage
+     - Module
+     - Holds
+     - A job leaves it when
+   * - drain path
+     - ``bza_wb``
+     - 8 partition slots in issue order, and the row maxima of the split job being
+       drained
+     - its last partition retires
+   * - ready list
+     - ``bza_wb_ready``
+     - a ready bit and two links for each of the 64 jobs, and each job's
+       parameters in a 64 x 133-bit RAM
+     - it moves to the combine queue, or is unlinked once stopped
+   * - combine queue
+     - ``bza_wb_ready``
+     - ``COMB_ENTRIES`` (4) entries of job, parameters, state and pending output
+       beats
+     - its entry has ended and every output write is answered or dropped
+   * - read engine and buffer
+     - ``bza_wb_comb``
+     - up to 3 bursts per port in flight, 384 beats of buffer
+     - its last scratch beat is received
+   * - merge and row registers
+     - ``bza_wb_comb``
+     - the merge registers of the row being combined and the present registers of
+       the last complete row
+     - its last quarter is taken by normalization
+   * - normalization
+     - ``bza_wb_div``, ``bza_wb_wr``
+     - shared with the drain path
+     - its last output burst is answered or dropped
+
+Row maxima and scratch records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The drain path keeps one set of row maxima, 32 values of ``REF_MAX_W`` bits with a
+valid bit each, for the split job whose partitions it is draining. The scheduler
+issues every partition of a job before the next job's first, so partitions of two
+split jobs never alternate at the drain. The first partition of a split job loads
+the set from its drain state, and each later partition raises it. While the last
+partition is converted, the serializer writes each row's M* from the set into word
++16 of the row's last record. A row's maximum enters the set when quarter 0 of the
+row is read from the drain set, three converter stages before that quarter reaches
+the serializer, and the converter takes the next partition only after the header
+beat of the last row has been pushed. The set needs no freeing, no drain waits for
+it, and a skipped partition leaves it unchanged.
+
+Records are laid out by row (:doc:`interface`, Scratch partials), so the combine
+reads each row as 17P consecutive beats in bursts of up to 32. With the records of
+one partition contiguous instead, the records of a row would lie 34816 bytes apart,
+each a burst of 17 beats or two at a 4 KB boundary (13.6 beats a burst on average),
+and the 16 metadata bursts of the four ports would hold about 218 beats, short of
+the budget below. The drain path addresses a record as the job's scratch beat
+address plus 17 (P r + p). The slot stores the row-0 record of its partition (17p
+beats) and the row stride (17P beats) at intake, and the converter adds the stride
+at every row.
+
+Ready list
+~~~~~~~~~~
+
+At the retirement of a split job's last partition, drained or skipped, the drain
+path appends the job to the ready list and writes its combine parameters (qtok,
+the partition count, the scratch and output beat addresses) to the parameter RAM
+(``bza_ram_1r1w``, 64 x 133 bits) at the job's address. The write-back retirement
+of that partition is held back. It is sent once the job leaves the combine, so the
+scheduler's count of write-back retirements, and with it the job's end, waits for
+the combine without any change to the scheduler.
+
+The ready list is a doubly linked list over the job numbers: a ready bit, a next
+link and a previous link of 6 bits for each of the 64 jobs, a head, a tail and a
+non-empty flag. It holds every job of the job table, so an append is never refused.
+It makes at most one change per cycle, in this priority:
+
+1. append the job of a retiring last partition at the tail;
+2. unlink the lowest-numbered ready job that is stopped (``job_kill`` set, or failed
+   in the write-back unit), and send its retirement, in a cycle in which the
+   retirement port is free;
+3. unlink the head into the free entry at the combine queue's allocation pointer,
+   reading its parameters from the RAM.
+
+Two last partitions of split jobs are at least two partitions apart, so appends
+leave the other changes at least every second cycle.
+
+Combine queue
+~~~~~~~~~~~~~
+
+The combine queue has ``COMB_ENTRIES`` (4) entries, filled and started in ring order
+by an allocation pointer and a start pointer. Running and ended entries own the
+write-back owners 8 to 11 (owners 0 to 7 are the partition slots, ``OWNER_W`` is 4),
+so their output and log-sum-exp bursts are counted against the entry, dropped at
+issue while the entry's job is stopped, and their write errors reported against its
+job.
+
+.. list-table:: Combine queue entry states
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - State
+     - Meaning
+     - Leaves for
+   * - free
+     -
+     - queued, when the ready list hands over a job
+   * - queued
+     - parameters held, waiting to be started
+     - running at the start handshake; cancelled when its job is stopped
+   * - running
+     - started, pending beats set to the job's output and log-sum-exp beats
+       (32n + ceil(n / 2))
+     - ended, at the combiner's end of the entry
+   * - ended
+     - the combiner is done with it, output writes may be outstanding
+     - free, once its pending beats are zero and its retirement is sent
+   * - cancelled
+     - stopped before it was started
+     - free, once its retirement is sent and the start pointer has passed it
+
+The start pointer offers the entry it points to while that entry is queued and not
+stopped, and steps over a cancelled entry. Exactly one retirement is sent for the
+last partition of a split job: by the ready list, by a cancelled entry, or by an
+ended entry whose pending beats are zero. The drain path's own retirements have
+priority on ``bza_retire_if``, and a combine retirement waits in its entry or list
+position meanwhile. Entries and the list take turns for the port.
+
+Combiner interface
+~~~~~~~~~~~~~~~~~~
+
+The queue and the combiner are joined by ``bza_comb_if`` (``rtl/if/``), modports
+``queue`` and ``combiner``.
+
+.. list-table:: ``bza_comb_if``
+   :header-rows: 1
+   :widths: 24 12 14 50
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``start_valid``, ``start_ready``
+     - queue, combiner
+     - 1
+     - hand over the entry below
+   * - ``start_entry``
+     - queue
+     - 2
+     - queue entry
+   * - ``start_job``
+     - queue
+     - 6
+     - job number, for reads and error reports
+   * - ``start_qtok``
+     - queue
+     - 3
+     - n, so 8n rows
+   * - ``start_count``
+     - queue
+     - 14
+     - P, the partition count (2 or more)
+   * - ``start_scratch``, ``start_out``
+     - queue
+     - 64
+     - ``scratch_ptr`` and ``out_ptr``, 64-byte aligned
+   * - ``stop``
+     - queue
+     - 4
+     - per entry: the entry's job is stopped
+   * - ``end_valid``, ``end_entry``
+     - combiner
+     - 1, 2
+     - the combiner is finished with the entry
+   * - ``error_valid``, ``error_ready``
+     - combiner, queue
+     - 1
+     - a scratch read of the entry returned SLVERR or DECERR
+   * - ``error_entry``, ``error_addr``
+     - combiner
+     - 2, 64
+     - its entry and the first address of the failing burst
+
+The rules of the interface:
+
+* ``start_valid`` is high only for a queued entry whose ``stop`` is low, and may fall
+  without ``start_ready`` only when that ``stop`` rises. Otherwise the start fields
+  hold until the handshake. The combiner takes entries in the order offered.
+* ``stop`` of an entry may rise at any time while it is queued or running, and stays
+  high until the entry is free.
+* The combiner ends every entry that it took exactly once. Before ``end_valid`` it has
+  presented all 8n rows of the entry to normalization, every quarter taken, and has
+  no read of the entry outstanding. Rows are merged unless ``stop`` rose, after which
+  the remaining rows are presented at once with undefined data and no further read
+  of the entry is issued.
+* ``error_valid`` holds its fields until ``error_ready``, and the combiner holds the
+  failing beat meanwhile. The unit reports the first error of a job on ``bza_err_if``
+  and stops the job.
+
+Rows reach normalization on the ports below, a quarter row (32 lanes) per cycle. The
+four quarters of a row follow each other without a gap once quarter 0 has been
+taken, because the divider takes a whole row from one source.
+
+.. list-table:: Combiner to normalization
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``out_valid``, ``out_take``
+     - 1
+     - a quarter is offered, and taken
+   * - ``out_meta``
+     - ``quarter_t``
+     - owner 8 + entry, row, quarter, last row, n, ``out_ptr`` and M* as
+       ``ref_max``
+   * - ``out_sum``
+     - 64
+     - sum* of the row
+   * - ``out_acc``
+     - 32 x 64
+     - acc* of the quarter's 32 lanes
+
+Read engine, merge and row registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each row the read engine first reads the header beat of the row's last record,
+which holds M*, and then the row's 17P beats in address order in bursts of up to 32
+beats, each cut at a 4 KB boundary. It may run ahead into the next row and into the
+next started entry while buffer space lasts. It has its own address path to every
+port, through the hub's port address queue as a second source, and uses IDs 12 to 14.
+The read port sends beats with IDs 8 to 11 to the hub and 12 to 15 to the combiner.
+A port carries at most 4 metadata bursts, hub and combiner together, and at most 3
+of them for the combiner. When the hub and the combiner both want a port's last
+free metadata burst, the hub takes it, so the walker, the query loader and the
+append path keep their share. Combine reads are not checked against the write
+tracker, because a job's scratch area belongs to it alone.
+
+The buffer has a bank per port with a 32-beat region for each of the combiner's
+three IDs, 384 beats in all. A region is reserved before its burst's address leaves,
+so an R beat of the combiner never waits, and is freed when its last beat is merged.
+Each bank keeps even and odd beats in separate RAMs, so two consecutive beats of one
+burst can be read in one cycle.
+
+The merge takes beats in request order, two per cycle. A record's header beat gives
+M and sum, and with M* its skip decision and the scale 2^(M - M*). Each of the
+record's 16 accumulator beats is scaled and added into the merge registers of its
+8 lanes, 16 FP64 adders for two beats. The same lanes of consecutive records are 17
+beats apart, at least 8 cycles at two beats per cycle, so the loop from a merge
+register through scaling and adder back to it must take at most 8 cycles or forward
+its result. After the last record of a row the merge registers move to the present
+registers, from which the row is offered to normalization. The merge of the next
+row waits while the present registers are full. No quarter therefore waits for a
+read response once offered.
+
+The combiner in ``rtl/wb/bza_wb_comb.sv`` is at present the one-beat combiner behind
+``bza_comb_if``. It reads through requester 5 of the hub, which answers one beat per
+cycle, with at most 3 requests outstanding, so it never holds more than 3 bursts of
+a port. It takes one entry at a time and merges one beat per cycle, so it does not
+reach the read rate below.
+
+Read budget
+~~~~~~~~~~~
+
+Under the memory model of :doc:`interface` a burst of the combiner lives for its
+latency, the registers on its address and response paths, and its transfer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - bursts in flight
+     - up to 12, 3 per port
+   * - beats per burst, rows of 120 records
+     - up to 32, 31.6 on average after the 4 KB cuts
+   * - latency
+     - 50 to 167 cycles, mean 108.5
+   * - address and response registers
+     - about 4 cycles
+   * - transfer of 32 beats at 0.9 beats per cycle
+     - 35.6 cycles, up to 107 when three bursts of a port interleave
+   * - life of a burst at 1.5 beats per cycle
+     - about 148 cycles on average
+   * - beats in flight for 1.5 beats per cycle
+     - 1.5 x 148 = 222, 7 bursts
+   * - beats that arrive behind a late head burst
+     - up to 1.5 x 117 = 176
+   * - buffer
+     - 384 beats, 12 regions of 32
+   * - merge
+     - 2 beats per cycle
+
+The 384 beats cover the 222 beats in flight at 1.5 beats per cycle and 162 of the
+up to 176 beats that can wait in order behind a burst of the longest latency. A late
+burst therefore holds up the issue only briefly, and the four ports, 3.6 beats per
+cycle after the R-channel stalls, catch up afterwards. With whole-burst returns a
+burst can wait behind the two others of its port, which lengthens its life but does
+not lower the port's rate.
+
+Order and errors
+~~~~~~~~~~~~~~~~
+
+Combines start in the order of the ready list, which is the order of the last
+partitions' retirements and so the issue order of the jobs. Completion records of
+one sequence stay in descriptor order because the job queue links each job to the
+previous job of its sequence at validation. A job that ends while an older job of
+its sequence still combines waits for that job's record. The write-back unit
+reports a job's first READ_ERROR or WRITE_ERROR on ``bza_err_if``, which the job
+queue takes in the cycle it is offered, several cycles before the retirement that
+lets the scheduler end the job. Later errors of a job that has already failed in the
+unit are not reported again.
+
+Nothing on the drain path waits for a read. The drain path shares only
+normalization with the combine, the combiner offers rows from its own registers,
+and every combine read has its buffer space before it leaves, so the chain in which
+a KV beat held on an R channel waits for compute, compute for the drain and the
+drain for a read cannot close.
+
+.. list-table:: Kill, abort, read error and reset at each stage
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Handling
+   * - drain path
+     - The drain of a stopped job is skipped, and its slot retires once the writes
+       it issued are answered or dropped. A skipped last partition still enters
+       the ready list. A job whose last partition was never issued owes no combine
+       retirement.
+   * - ready list
+     - A stopped job is unlinked and its retirement sent.
+   * - queued
+     - The entry is cancelled and its retirement sent. The start pointer steps
+       over it.
+   * - reading, merging
+     - ``stop`` rises. The combiner issues no further read of the entry, absorbs
+       the beats of its reads in flight into their reserved regions, presents the
+       remaining rows at once, and ends the entry.
+   * - presenting, writing
+     - Output and log-sum-exp bursts of the entry are dropped at issue while its
+       job is stopped, and bursts whose address has left complete. The entry
+       retires once it has ended and its pending beats are zero.
+   * - read error
+     - The combiner reports the failing burst on ``bza_comb_if``, the unit reports
+       READ_ERROR and marks the job failed, which raises ``stop``.
+   * - reset
+     - Every list, queue entry, pointer and counter is cleared. The memory system is
+       reset with the block, so no read or write is outstanding afterwards.
 
 Performance
 -----------
