@@ -235,3 +235,133 @@ design before the append path was released.
      - The specification makes scratch areas of jobs in the job table exclusive
        and gives undefined data otherwise.
      - none (a software rule)
+
+The partition combine was then redesigned as an engine beside the drain path
+(:doc:`microarchitecture`, Partition combine), with row-ordered scratch records, and
+the design was checked in the same way before its RTL was written. The rows below
+are the faults found, with the fixes now in the specification and the chapter. The
+read engine, its buffer and the port arbitration come with the two-beat combiner, so
+the rows about them name the checks that come with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR23
+     - A split job of 120 partitions starts its combine while the hub keeps a
+       request waiting on every port (back-to-back n = 4 append jobs, or a decode
+       batch whose scale-pair and Q reads back up). If the hub always took a
+       port's last free metadata burst, it would take every burst that a combine
+       read frees, and the combine would issue nothing while the hub stayed busy.
+     - medium
+     - The port's metadata input alternates between the hub and the combiner
+       while both wait, so each waits for at most one burst of the other. The
+       specification serves the two round robin.
+     - Not yet covered. An assertion in the port arbitration and a test of
+       metadata-saturating traffic beside a split job come with the two-beat
+       combiner.
+   * - DR24
+     - An abort or a scratch SLVERR while 12 combine bursts are outstanding. With
+       regions freed only by the merge, the beats that arrive after ``stop`` and a
+       region reserved for a burst not yet sent are never freed. The read engine
+       runs out of regions, and every later split job stays in the combine and
+       never ends.
+     - high
+     - A region is reserved in the cycle in which its address enters the port's
+       register, which is always sent. After ``stop`` the merge takes and
+       discards the entry's beats in request order and frees each region at its
+       last beat, and the entry ends when its last region is free. The combiner's
+       checker asserts that every region is free while it holds no entry.
+     - ``combine_abort_middle`` and ``combine_error_last_row``, which run split
+       jobs after the fault, and the assertion, once the two-beat combiner is in
+   * - DR25
+     - The port that a combine burst goes to, the queue that holds its address and
+       the point of arbitration with the hub were not stated, so a FIFO shared with
+       the hub could let a combine burst pass a waiting hub burst, and a fixed
+       rotation could stop the combine behind one slow port.
+     - low
+     - One burst per cycle to the next port in rotation with a free combiner ID, a
+       combiner address register per port, and the alternation of DR23 at the
+       port's metadata input.
+     - As DR23
+   * - DR26
+     - The final partition of an n = 4 job holds one position, so rows 0 to 23 are
+       empty there. If an empty row's stale maximum from an earlier job raised the
+       row maxima, M* would exceed every true M by more than 700, every partial
+       would be skipped and the outputs would be wrong.
+     - low
+     - A row whose end state is empty leaves the set unchanged, and a partition of
+       another job than the set's loads the set as a first partition would.
+     - ``empty_final_partition`` and the write-back unit testbench. A stale
+       maximum near 2^15 is not set up by any test.
+   * - DR27
+     - A write error on the last output burst of an ended entry, in the same cycle
+       as a combine read error of another job, lets the entry's pending beats
+       reach zero while the error report still waits, and its retirement could
+       reach the scheduler first, so the record would read OK.
+     - low
+     - A combine retirement goes out only in a cycle in which the unit neither
+       raises nor holds an error report. Write errors go before combine read
+       errors.
+     - ``a_comb_retire_after_error`` in ``bza_wb_chk``, the write-back unit
+       testbench (write error on a combined output)
+   * - DR28
+     - The divider takes whole rows from the drain path and the combiner. The
+       arbitration between them and the collection of log-sum-exp words per job
+       were not stated, and one collection register for both would mix two
+       jobs' rows into one beat.
+     - low
+     - The divider alternates by row when both offer quarter 0, and collects
+       log-sum-exp words per source. Each source presents one job's rows at a
+       time.
+     - ``random_mix_split``, ``hazard_long_combine_two``
+   * - DR29
+     - Where a failing scratch beat waits while its error report waits, and in
+       which order errors are found, were not stated. Holding it on the R channel
+       would break the bus rules.
+     - low
+     - The error is found when the merge takes the beat in request order, and the
+       beat waits in the combiner's buffer. ``ERR_ADDR`` names the first failing
+       burst in read order.
+     - ``combine_error_last_row``
+   * - DR30
+     - The specification forbade scratch reads and output writes after a job's
+       mark without saying when the mark takes effect, so it could not be checked.
+     - low
+     - An abort marks the job in the cycle after the ``ABORT`` write is accepted,
+       an error in the cycle after the block takes it, and from the third cycle
+       after the mark nothing of the job is queued for a port or the write
+       manager.
+     - The write-back unit testbench, which checks that no write or scratch read
+       of a job starts more than 3 cycles after its kill bit rises
+   * - DR31
+     - A split job's outputs are now written after those of later jobs of its
+       sequence. Software that reuses one output buffer per sequence would read
+       undefined data.
+     - low
+     - The specification makes overlapping output and scratch areas of jobs in
+       the job table undefined, and says that outputs of one sequence are not
+       written in descriptor order.
+     - none (a software rule)
+   * - DR32
+     - The read budget used the life of a burst from issue to last beat, but a
+       region is held until the merge takes the burst's last beat in request
+       order, about 210 cycles. The remark on whole-burst returns was the wrong
+       way round.
+     - low
+     - The budget is rate = regions x beats per burst / mean hold, 12 x 31.2 / 210
+       = 1.78, and 2 regions per port give 1.25.
+     - ``combine_read_rate``, which fails until the two-beat combiner is in
+   * - DR33
+     - The write-back unit's own failure mark of a job is a stop condition of its
+       combine. If it outlived the job, a reused job number would be seen as
+       stopped and its combine cancelled.
+     - low
+     - The mark is cleared at the intake of the job's first partition, and a job
+       number is reused only after the job's record.
+     - No directed test. Every job's first partition clears the mark.

@@ -881,11 +881,13 @@ A combine reads the rows of its job in order. For each row it reads the first be
 of the row's last record, which holds M*, and then the row's 17P beats in address
 order, in bursts of at most 32 beats that do not cross a 4 KB boundary. These are
 metadata bursts (IDs 8 to 15). A combine has at most 3 bursts outstanding on each
-port, so with the metadata share of the bus rules at least one metadata burst of
-every port remains for the block's other metadata reads. Under the memory model
-below and under both return policies, with no other job reading, a combine of 120
-partitions of 32 rows reads at least 1.5 beats per cycle summed over the four
-ports, from its first scratch read to its last scratch beat.
+port, so at least one metadata burst of every port remains for the block's other
+metadata reads. Where a combine read and other metadata reads wait for the same
+port, the port serves them round robin, so that neither side can hold the other
+off. Under the memory model below and under both return policies, with no other
+job reading, a combine of 120 partitions of 32 rows reads at least 1.5 beats per
+cycle summed over the four ports, from its first scratch read to its last scratch
+beat.
 
 A combine holds back no other job. Partitions of other jobs are computed, written
 and retired while it runs, and only the records of the combining job's own
@@ -894,11 +896,15 @@ every scratch read and every output and log-sum-exp write of its combine has
 completed.
 
 A read error on any scratch beat is a READ_ERROR of the job, with the first address
-of the failing burst in ``ERR_ADDR``. Once a job is marked failed or aborted, its
-combine issues no further scratch read and no further output or log-sum-exp write.
-Reads already issued are received and discarded, and a write burst whose address
-was issued before the mark completes with its data. The outputs of such a job are
-undefined, as for every job whose status is not OK.
+of the failing burst in ``ERR_ADDR``. The combine finds errors in its read order, so
+when several scratch bursts of a job fail, ``ERR_ADDR`` names the first of them in
+that order. An abort marks the job in the cycle after the ``ABORT`` write is
+accepted, and a failing read or write marks it in the cycle after the block has
+taken the error. From the third cycle after the mark the combine queues no further
+scratch read for a port and no further output or log-sum-exp write for the write
+manager. Bursts queued before then are still sent, reads already issued are
+received and discarded, and every write burst whose address was sent completes
+with its data.
 
 Output and log-sum-exp
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -972,6 +978,11 @@ resource.
        partitions).
    * - scratch areas of two jobs in the job table that overlap
      - Undefined data for both jobs (see Scratch partials).
+   * - output area of a job in the job table that overlaps the output or scratch
+       area of another
+     - Undefined data for both jobs. Outputs of one sequence are not written in
+       descriptor order, because a job that combines writes its outputs after its
+       last partial, when later jobs may have written theirs.
 
 Memory model and targets
 ------------------------

@@ -476,7 +476,7 @@ and hands complete rows to the normalization that both paths share.
      - it moves to the combine queue, or is unlinked once stopped
    * - combine queue
      - ``bza_wb_ready``
-     - ``COMB_ENTRIES`` (4) entries of job, parameters, state and pending output
+     - ``COMB_ENTRIES`` (4) entries of job, state, stop flag and pending output
        beats
      - its entry has ended and every output write is answered or dropped
    * - read engine and buffer
@@ -506,7 +506,10 @@ partition is converted, the serializer writes each row's M* from the set into wo
 row is read from the drain set, three converter stages before that quarter reaches
 the serializer, and the converter takes the next partition only after the header
 beat of the last row has been pushed. The set needs no freeing, no drain waits for
-it, and a skipped partition leaves it unchanged.
+it, and a skipped partition leaves it unchanged. A row that is empty in a partition
+(``empty`` set in its end state, written with M = minus infinity) leaves its value
+unchanged, so a stale maximum in the PV rows never reaches M*. The set also records
+its job, and a partition of another job loads it as a first partition would.
 
 Records are laid out by row (:doc:`interface`, Scratch partials), so the combine
 reads each row as 17P consecutive beats in bursts of up to 32. With the records of
@@ -538,11 +541,15 @@ It makes at most one change per cycle, in this priority:
 2. unlink the lowest-numbered ready job that is stopped (``job_kill`` set, or failed
    in the write-back unit), and send its retirement, in a cycle in which the
    retirement port is free;
-3. unlink the head into the free entry at the combine queue's allocation pointer,
-   reading its parameters from the RAM.
+3. unlink the head into the free entry at the combine queue's allocation pointer.
 
 Two last partitions of split jobs are at least two partitions apart, so appends
 leave the other changes at least every second cycle.
+
+A job is failed in the write-back unit (``job_failed``) by a read or write error of
+the unit. The mark is cleared at the intake of the job's first partition, so it
+lasts until the job number is used again, which happens only after the job's
+record.
 
 Combine queue
 ~~~~~~~~~~~~~
@@ -565,7 +572,7 @@ job.
      -
      - queued, when the ready list hands over a job
    * - queued
-     - parameters held, waiting to be started
+     - waiting to be started
      - running at the start handshake; cancelled when its job is stopped
    * - running
      - started, pending beats set to the job's output and log-sum-exp beats
@@ -579,11 +586,14 @@ job.
      - free, once its retirement is sent and the start pointer has passed it
 
 The start pointer offers the entry it points to while that entry is queued and not
-stopped, and steps over a cancelled entry. Exactly one retirement is sent for the
+stopped, with the job's parameters read from the RAM in the cycle before, and steps
+over a cancelled entry. Exactly one retirement is sent for the
 last partition of a split job: by the ready list, by a cancelled entry, or by an
-ended entry whose pending beats are zero. The drain path's own retirements have
-priority on ``bza_retire_if``, and a combine retirement waits in its entry or list
-position meanwhile. Entries and the list take turns for the port.
+ended entry whose pending beats are zero. A combine retirement goes out only in a
+cycle in which the drain path retires nothing and the unit neither raises nor holds
+an error report, so the job queue always takes a job's error before the retirement
+that ends the job. Entries with a retirement due go first, lowest entry first, and
+the ready list unlinks a stopped job only in a cycle in which no entry has one due.
 
 Combiner interface
 ~~~~~~~~~~~~~~~~~~
@@ -652,13 +662,19 @@ The rules of the interface:
   no read of the entry outstanding. Rows are merged unless ``stop`` rose, after which
   the remaining rows are presented at once with undefined data and no further read
   of the entry is issued.
-* ``error_valid`` holds its fields until ``error_ready``, and the combiner holds the
-  failing beat meanwhile. The unit reports the first error of a job on ``bza_err_if``
-  and stops the job.
+* ``error_valid`` holds its fields until ``error_ready``. The combiner finds an error
+  when the merge takes the failing burst's first beat in request order, and keeps
+  the beat in its buffer until ``error_ready``, so the R channel does not wait. The
+  unit gives its write errors priority, and ``error_ready`` is low for two cycles
+  per write error that it reports meanwhile. The unit reports the first error of a
+  job on ``bza_err_if`` and stops the job.
 
 Rows reach normalization on the ports below, a quarter row (32 lanes) per cycle. The
-four quarters of a row follow each other without a gap once quarter 0 has been
-taken, because the divider takes a whole row from one source.
+divider takes a whole row from one source, so the four quarters of a row follow
+each other without a gap once quarter 0 has been taken. When the drain path and the
+combiner both offer a quarter 0, the divider alternates between them by row. Each
+source presents the rows of one job at a time, in order, so the divider collects the
+log-sum-exp words of each source in a register of its own without mixing jobs.
 
 .. list-table:: Combiner to normalization
    :header-rows: 1
@@ -687,20 +703,33 @@ Read engine, merge and row registers
 For each row the read engine first reads the header beat of the row's last record,
 which holds M*, and then the row's 17P beats in address order in bursts of up to 32
 beats, each cut at a 4 KB boundary. It may run ahead into the next row and into the
-next started entry while buffer space lasts. It has its own address path to every
-port, through the hub's port address queue as a second source, and uses IDs 12 to 14.
-The read port sends beats with IDs 8 to 11 to the hub and 12 to 15 to the combiner.
-A port carries at most 4 metadata bursts, hub and combiner together, and at most 3
-of them for the combiner. When the hub and the combiner both want a port's last
-free metadata burst, the hub takes it, so the walker, the query loader and the
-append path keep their share. Combine reads are not checked against the write
-tracker, because a job's scratch area belongs to it alone.
+next started entry while buffer space lasts. It issues at most one burst per cycle,
+to the next port in rotation that has a free combiner ID, skipping ports that have
+none, so one slow port does not stop the issue. In the cycle of the issue the
+burst's ID and region are reserved and its address enters the port's combiner
+address register, and an address in that register is always sent. The combiner uses
+IDs 12 to 14, and the read port sends beats with IDs 8 to 11 to the hub and 12 to 15
+to the combiner.
+
+The metadata address input of a port takes the head of the hub's address queue or
+the combiner's register, only while the port has fewer than 4 metadata bursts
+outstanding, the hub's and the combiner's together. When both wait, it alternates
+between them, as the port does between KV and metadata. A combine burst therefore
+waits for at most one hub burst on its port and a hub burst for at most one combine
+burst, and the combiner, with three IDs, never takes a port's fourth metadata burst.
+Combine reads are not checked against the write tracker, because a job's scratch
+area belongs to it alone.
 
 The buffer has a bank per port with a 32-beat region for each of the combiner's
-three IDs, 384 beats in all. A region is reserved before its burst's address leaves,
-so an R beat of the combiner never waits, and is freed when its last beat is merged.
-Each bank keeps even and odd beats in separate RAMs, so two consecutive beats of one
-burst can be read in one cycle.
+three IDs, 384 beats in all. A region is reserved when its burst is issued, so an R
+beat of the combiner never waits, and is freed when the merge has taken the burst's
+last beat. Each bank keeps even and odd beats in separate RAMs, so two consecutive
+beats of one burst can be read in one cycle. After ``stop`` the merge goes on taking
+the entry's beats in request order as they arrive and discards them, so every region
+of the entry is freed once its burst has returned, and the entry ends when the last
+of them is free. No region is reserved for a burst whose address is not sent. When
+the combiner holds no entry, every region is free and no combiner burst is
+outstanding, which the combiner's checker asserts.
 
 The merge takes beats in request order, two per cycle. A record's header beat gives
 M and sum, and with M* its skip decision and the scale 2^(M - M*). Each of the
@@ -722,8 +751,11 @@ reach the read rate below.
 Read budget
 ~~~~~~~~~~~
 
-Under the memory model of :doc:`interface` a burst of the combiner lives for its
-latency, the registers on its address and response paths, and its transfer:
+A region is held from the issue of its burst until the merge has taken the burst's
+last beat in request order. Under the memory model of :doc:`interface` that is the
+latency, the registers on the address and response paths, the transfer, and the
+wait for earlier bursts that returned later. The rate is the number of regions times
+the beats per burst over the mean hold.
 
 .. list-table::
    :header-rows: 1
@@ -731,33 +763,37 @@ latency, the registers on its address and response paths, and its transfer:
 
    * - Figure
      - Value
-   * - bursts in flight
-     - up to 12, 3 per port
-   * - beats per burst, rows of 120 records
-     - up to 32, 31.6 on average after the 4 KB cuts
+   * - regions
+     - 12 of 32 beats, 3 per port, 384 beats
+   * - beats per burst, rows of 120 records, with the M* reads
+     - 31.2 on average
    * - latency
      - 50 to 167 cycles, mean 108.5
    * - address and response registers
      - about 4 cycles
    * - transfer of 32 beats at 0.9 beats per cycle
-     - 35.6 cycles, up to 107 when three bursts of a port interleave
-   * - life of a burst at 1.5 beats per cycle
-     - about 148 cycles on average
-   * - beats in flight for 1.5 beats per cycle
-     - 1.5 x 148 = 222, 7 bursts
-   * - beats that arrive behind a late head burst
-     - up to 1.5 x 117 = 176
-   * - buffer
-     - 384 beats, 12 regions of 32
+     - 35.6 cycles alone, longer when the bursts of a port interleave
+   * - wait for earlier bursts, in request order
+     - up to 117 cycles, about 60 on average
+   * - mean hold of a region
+     - about 210 cycles
+   * - rate with 3 regions per port
+     - 12 x 31.2 / 210 = 1.78 beats per cycle
+   * - rate with 2 regions per port
+     - 8 x 31.2 / 200 = 1.25 beats per cycle
    * - merge
      - 2 beats per cycle
 
-The 384 beats cover the 222 beats in flight at 1.5 beats per cycle and 162 of the
-up to 176 beats that can wait in order behind a burst of the longest latency. A late
-burst therefore holds up the issue only briefly, and the four ports, 3.6 beats per
-cycle after the R-channel stalls, catch up afterwards. With whole-burst returns a
-burst can wait behind the two others of its port, which lengthens its life but does
-not lower the port's rate.
+Three regions per port are therefore the least that reach 1.5 beats per cycle, with
+about 18% to spare. Whole-burst returns finish the bursts of a port one after another
+instead of all late, which shortens the wait in request order slightly.
+
+While a combine reads at its full rate, the hub keeps at least one metadata burst
+per port and takes turns with the combine for the others, and KV keeps its four
+guaranteed bursts per port. A combine beside a full decode batch therefore reads
+below 1.5 beats per cycle, and the batch's scale-pair and Q reads wait longer.
+``combine_beside_decode`` measures the batch against the 10% target of
+:doc:`interface`.
 
 Order and errors
 ~~~~~~~~~~~~~~~~
@@ -771,6 +807,13 @@ reports a job's first READ_ERROR or WRITE_ERROR on ``bza_err_if``, which the job
 queue takes in the cycle it is offered, several cycles before the retirement that
 lets the scheduler end the job. Later errors of a job that has already failed in the
 unit are not reported again.
+
+``stop`` of an entry rises in the cycle after its job's ``job_kill`` bit or
+``job_failed`` mark. From the cycle in which it rises, the combiner issues no read
+request of the entry and the writer drops every output and log-sum-exp burst of the
+entry at issue. The partition slots take their kill bits in the same way. Nothing of
+a marked job is therefore queued for a read port or the write manager after the
+first cycle after the mark, within the third cycle that :doc:`interface` allows.
 
 Nothing on the drain path waits for a read. The drain path shares only
 normalization with the combine, the combiner offers rows from its own registers,
@@ -795,9 +838,9 @@ drain for a read cannot close.
      - The entry is cancelled and its retirement sent. The start pointer steps
        over it.
    * - reading, merging
-     - ``stop`` rises. The combiner issues no further read of the entry, absorbs
-       the beats of its reads in flight into their reserved regions, presents the
-       remaining rows at once, and ends the entry.
+     - ``stop`` rises. The combiner issues no further read of the entry, takes and
+       discards the beats of its reads in flight as they arrive, presents the
+       remaining rows at once, and ends the entry once its last region is free.
    * - presenting, writing
      - Output and log-sum-exp bursts of the entry are dropped at issue while its
        job is stopped, and bursts whose address has left complete. The entry
