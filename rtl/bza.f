@@ -12,11 +12,13 @@ rtl/if/bza_part_if.sv
 rtl/if/bza_prob_if.sv
 rtl/if/bza_query_if.sv
 rtl/if/bza_rd_if.sv
+rtl/if/bza_comb_rd_if.sv
 rtl/if/bza_retire_if.sv
 rtl/if/bza_score_if.sv
 rtl/if/bza_track_if.sv
 rtl/if/bza_rsv_if.sv
 rtl/if/bza_bypass_if.sv
+rtl/if/bza_comb_if.sv
 -f rtl/fetch/fetch.f
 -f rtl/front/front.f
 -f rtl/sched/sched.f

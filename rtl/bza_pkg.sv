@@ -19,6 +19,8 @@ package bza_pkg;
   localparam int unsigned MAX_BURST_BEATS = 32;
   localparam int unsigned KV_ID_BASE = 0;
   localparam int unsigned META_ID_BASE = 8;
+  localparam int unsigned COMB_ID_BASE = 12;
+  localparam int unsigned COMB_PORT_BURSTS = 3;
 
   // attention geometry
   localparam int unsigned HEAD_DIM = 128;
@@ -86,9 +88,8 @@ package bza_pkg;
   localparam int unsigned META_REQ_SCALE = 2;
   localparam int unsigned META_REQ_QUERY = 3;
   localparam int unsigned META_REQ_SOURCE = 4;
-  localparam int unsigned META_REQ_SCRATCH = 5;
-  localparam int unsigned META_REQ_APPEND_SCALE = 6;
-  localparam int unsigned NUM_META_REQ = 7;
+  localparam int unsigned META_REQ_APPEND_SCALE = 5;
+  localparam int unsigned NUM_META_REQ = 6;
 
   // pending-write tracker
   localparam int unsigned TRACK_ENTRIES = 16;
@@ -100,6 +101,10 @@ package bza_pkg;
   localparam int unsigned BYPASS_JOBS = 4;
   localparam int unsigned APPEND_IDX_W = $clog2(MAX_QTOK);
   localparam int unsigned DEP_MARK_LATENCY = 2;
+
+  // combine queue of the write-back unit
+  localparam int unsigned COMB_ENTRIES = 4;
+  localparam int unsigned COMB_ENTRY_W = $clog2(COMB_ENTRIES);
 
   // error reporters into the job queue
   localparam int unsigned ERR_SRC_WALK = 0;

@@ -99,6 +99,7 @@ module bza_top
   bza_axi_wr_if axi_wr ();
   bza_axi_wr_if writer[NUM_WRITERS] ();
   bza_rd_if meta[NUM_META_REQ] ();
+  bza_comb_rd_if comb_rd[NUM_PORTS] ();
   bza_err_if err[NUM_ERR_SRC] ();
   bza_job_if jobs ();
   bza_jobend_if job_end ();
@@ -317,6 +318,7 @@ module bza_top
       .rst_n(rst_n),
       .blocks(blocks),
       .meta(meta),
+      .comb(comb_rd),
       .port(port),
       .kv(kv),
       .query_commit(query.commit),
@@ -348,7 +350,7 @@ module bza_top
       .rst_n(rst_n),
       .part(part_wb),
       .drain(drain),
-      .scratch_rd(meta[META_REQ_SCRATCH]),
+      .comb_rd(comb_rd),
       .result_wr(writer[WRITER_RESULT]),
       .retire(retire_wb),
       .err(err[ERR_SRC_WB]),

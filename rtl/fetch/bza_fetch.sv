@@ -6,6 +6,7 @@ module bza_fetch
     input logic rst_n,
     bza_block_if.sink blocks,
     bza_rd_if.hub meta[NUM_META_REQ],
+    bza_comb_rd_if.fetch comb[NUM_PORTS],
     bza_axi_rd_if.manager port[NUM_PORTS],
     bza_kv_if.source kv,
     input logic query_commit,
@@ -26,7 +27,14 @@ module bza_fetch
   logic [NUM_PORTS-1:0] meta_ar_ready;
   ar_req_t meta_ar[NUM_PORTS];
   logic [NUM_PORTS-1:0] meta_beat_valid;
+  logic [NUM_PORTS-1:0] comb_beat_valid;
   r_beat_t beat[NUM_PORTS];
+
+  // scratch reads of the combiner
+  logic [NUM_PORTS-1:0] comb_ar_valid;
+  logic [NUM_PORTS-1:0] comb_ar_ready;
+  ar_req_t comb_ar[NUM_PORTS];
+  logic [NUM_PORTS-1:0] comb_burst_end;
 
   // reorder buffers
   logic [NUM_PORTS-1:0] can_alloc;
@@ -91,8 +99,24 @@ module bza_fetch
         .stale(stale[p]),
         .kv_beat_valid(kv_beat[p]),
         .meta_beat_valid(meta_beat_valid[p]),
+        .comb_beat_valid(comb_beat_valid[p]),
         .beat(beat[p])
     );
+
+    assign comb_ar_valid[p] = comb[p].ar_valid;
+    assign comb[p].ar_ready = comb_ar_ready[p];
+    assign comb_ar[p] = '{
+            id: comb[p].ar_id,
+            addr: comb[p].ar_addr,
+            len: comb[p].ar_len,
+            size: SIZE_BEAT
+        };
+    assign comb_burst_end[p] = comb_beat_valid[p] && beat[p].last;
+    assign comb[p].beat_valid = comb_beat_valid[p];
+    assign comb[p].beat_id = beat[p].id;
+    assign comb[p].beat_data = beat[p].data;
+    assign comb[p].beat_err = beat[p].err;
+    assign comb[p].beat_last = beat[p].last;
 
     bza_reorder u_reorder (
         .clk(clk),
@@ -225,7 +249,11 @@ module bza_fetch
       .ar_ready(meta_ar_ready),
       .ar(meta_ar),
       .beat_valid(meta_beat_valid),
-      .beat(beat)
+      .beat(beat),
+      .comb_ar_valid(comb_ar_valid),
+      .comb_ar_ready(comb_ar_ready),
+      .comb_ar(comb_ar),
+      .comb_burst_end(comb_burst_end)
   );
 
 endmodule

@@ -26,11 +26,16 @@ module bza_meta_hub
     input logic [NUM_PORTS-1:0] ar_ready,
     output ar_req_t ar[NUM_PORTS],
     input logic [NUM_PORTS-1:0] beat_valid,
-    input r_beat_t beat[NUM_PORTS]
+    input r_beat_t beat[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] comb_ar_valid,
+    output logic [NUM_PORTS-1:0] comb_ar_ready,
+    input ar_req_t comb_ar[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] comb_burst_end
 );
 
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_QUEUE_DEPTH + 1);
   localparam int unsigned UPPER_W = ADDR_W - BOUNDARY_SHIFT;
+  localparam int unsigned META_COUNT_W = $clog2(META_SLOTS + 1);
 
   if (RSP_QUEUE_DEPTH != 2) begin : g_depth_check
     $error("response queue occupancy is decoded for a depth of two");
@@ -76,6 +81,14 @@ module bza_meta_hub
   ar_req_t arq_in;
   logic [NUM_PORTS-1:0] arq_empty;
   logic [NUM_PORTS-1:0] arq_full;
+  ar_req_t arq_head[NUM_PORTS];
+  logic [NUM_PORTS-1:0] arq_pop;
+  logic [NUM_PORTS-1:0] pick_comb;
+  logic [NUM_PORTS-1:0] comb_won_q;
+  logic [META_COUNT_W-1:0] meta_count_q[NUM_PORTS];
+  logic [NUM_PORTS-1:0] meta_room;
+  logic [NUM_PORTS-1:0] meta_taken;
+  logic [NUM_PORTS-1:0] meta_end;
   logic [META_SLOTS-1:0] slot_busy_q[NUM_PORTS];
   logic [META_SLOTS-1:0] slot_done_q[NUM_PORTS];
   logic [META_SLOTS-1:0] slot_err_q[NUM_PORTS];
@@ -250,13 +263,35 @@ module bza_meta_hub
         .rst_n(rst_n),
         .push(arq_push[p]),
         .push_data(arq_in),
-        .pop(ar_valid[p] && ar_ready[p]),
-        .head(ar[p]),
+        .pop(arq_pop[p]),
+        .head(arq_head[p]),
         .empty(arq_empty[p]),
         .full(arq_full[p])
     );
 
-    assign ar_valid[p]  = !arq_empty[p];
+    // The port's metadata input takes the hub's queue head or the combiner's address while
+    // fewer than four metadata bursts are outstanding, and alternates when both wait.
+    assign meta_room[p] = meta_count_q[p] < META_COUNT_W'(META_SLOTS);
+    assign pick_comb[p] = comb_ar_valid[p] && (arq_empty[p] || !comb_won_q[p]);
+    assign ar_valid[p] = meta_room[p] && (!arq_empty[p] || comb_ar_valid[p]);
+    assign ar[p] = pick_comb[p] ? comb_ar[p] : arq_head[p];
+    assign meta_taken[p] = ar_valid[p] && ar_ready[p];
+    assign arq_pop[p] = meta_taken[p] && !pick_comb[p];
+    assign comb_ar_ready[p] = meta_taken[p] && pick_comb[p];
+    assign meta_end[p] = (beat_valid[p] && beat[p].last) || comb_burst_end[p];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        comb_won_q[p]   <= 1'b0;
+        meta_count_q[p] <= '0;
+      end else begin
+        if (meta_taken[p]) begin
+          comb_won_q[p] <= pick_comb[p];
+        end
+        meta_count_q[p] <= meta_count_q[p] + META_COUNT_W'(meta_taken[p])
+            - META_COUNT_W'(meta_end[p]);
+      end
+    end
 
     // response buffer, one 32-beat region per ID
     assign beat_slot[p] = beat[p].id[META_SLOT_W-1:0];

@@ -24,7 +24,16 @@ module bza_meta_hub_chk
     input logic [NUM_PORTS-1:0] arq_push,
     input logic [META_SLOT_W-1:0] go_slot,
     input logic [META_SLOTS-1:0] slot_busy_q[NUM_PORTS],
-    input logic [META_SLOTS-1:0] slot_done_q[NUM_PORTS]
+    input logic [META_SLOTS-1:0] slot_done_q[NUM_PORTS],
+    input r_beat_t beat[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] comb_ar_valid,
+    input logic [NUM_PORTS-1:0] comb_ar_ready,
+    input ar_req_t comb_ar[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] comb_burst_end,
+    input logic [NUM_PORTS-1:0] arq_empty,
+    input logic [NUM_PORTS-1:0] meta_taken,
+    input logic [NUM_PORTS-1:0] pick_comb,
+    input logic [$clog2(META_SLOTS+1)-1:0] meta_count_q[NUM_PORTS]
 );
 
   for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_req
@@ -78,7 +87,7 @@ module bza_meta_hub_chk
 
   // requesters whose reads stop with their job
   localparam logic [NUM_META_REQ-1:0] KILL_DROP = NUM_META_REQ'((1 << META_REQ_TABLE)
-      | (1 << META_REQ_SCALE) | (1 << META_REQ_QUERY) | (1 << META_REQ_SCRATCH));
+      | (1 << META_REQ_SCALE) | (1 << META_REQ_QUERY));
 
   logic [JOB_W-1:0] go_job;
 
@@ -107,6 +116,57 @@ module bza_meta_hub_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         beat_valid[p] |-> busy[slot] && !done[slot])
     else $error("metadata beat without a reserved slot on port %0d", p);
+
+    // metadata share of the port, hub and combiner together
+    logic [$clog2(META_SLOTS+1)-1:0] count;
+    ar_req_t request;
+    logic comb_passed_q;
+    logic hub_passed_q;
+
+    assign count   = meta_count_q[p];
+    assign request = comb_ar[p];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        comb_passed_q <= 1'b0;
+        hub_passed_q  <= 1'b0;
+      end else if (meta_taken[p]) begin
+        comb_passed_q <= !pick_comb[p] && comb_ar_valid[p];
+        hub_passed_q  <= pick_comb[p] && !arq_empty[p];
+      end
+    end
+
+    a_meta_share :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= META_SLOTS)
+    else $error("more than %0d metadata bursts on port %0d", META_SLOTS, p);
+
+    a_meta_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (beat_valid[p] && beat[p].last) || comb_burst_end[p] |-> count != 0)
+    else $error("metadata burst ends on port %0d with none outstanding", p);
+
+    a_one_end :
+    assert property (@(posedge clk) disable iff (!rst_n) !(beat_valid[p] && comb_burst_end[p]))
+    else $error("hub and combiner beats on port %0d in one cycle", p);
+
+    a_comb_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        comb_passed_q && meta_taken[p] && comb_ar_valid[p] |-> pick_comb[p])
+    else $error("a waiting combiner burst passed twice by the hub on port %0d", p);
+
+    a_hub_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hub_passed_q && meta_taken[p] && !arq_empty[p] |-> !pick_comb[p])
+    else $error("a waiting hub burst passed twice by the combiner on port %0d", p);
+
+    a_comb_id :
+    assert property (@(posedge clk) disable iff (!rst_n) comb_ar_valid[p] |->
+        request.id >= COMB_ID_BASE && request.id < COMB_ID_BASE + COMB_PORT_BURSTS)
+    else $error("combiner burst on port %0d outside its IDs", p);
+
+    a_comb_ready_reset :
+    assert property (@(posedge clk) !rst_n |-> !comb_ar_ready[p])
+    else $error("combiner address accepted in reset on port %0d", p);
   end
 
 endmodule
@@ -134,5 +194,14 @@ bind bza_meta_hub bza_meta_hub_chk u_chk (
     .arq_push(arq_push),
     .go_slot(go_slot),
     .slot_busy_q(slot_busy_q),
-    .slot_done_q(slot_done_q)
+    .slot_done_q(slot_done_q),
+    .beat(beat),
+    .comb_ar_valid(comb_ar_valid),
+    .comb_ar_ready(comb_ar_ready),
+    .comb_ar(comb_ar),
+    .comb_burst_end(comb_burst_end),
+    .arq_empty(arq_empty),
+    .meta_taken(meta_taken),
+    .pick_comb(pick_comb),
+    .meta_count_q(meta_count_q)
 );

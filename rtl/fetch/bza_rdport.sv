@@ -14,6 +14,7 @@ module bza_rdport
     input logic [REORDER_SLOTS-1:0] stale,
     output logic kv_beat_valid,
     output logic meta_beat_valid,
+    output logic comb_beat_valid,
     output r_beat_t beat
 );
 
@@ -106,6 +107,8 @@ module bza_rdport
 
   assign beat = beat_q;
   assign kv_beat_valid = r_valid_q && (beat_q.id < AXI_ID_W'(META_ID_BASE));
-  assign meta_beat_valid = r_valid_q && (beat_q.id >= AXI_ID_W'(META_ID_BASE));
+  assign meta_beat_valid = r_valid_q && (beat_q.id >= AXI_ID_W'(META_ID_BASE))
+      && (beat_q.id < AXI_ID_W'(COMB_ID_BASE));
+  assign comb_beat_valid = r_valid_q && (beat_q.id >= AXI_ID_W'(COMB_ID_BASE));
 
 endmodule

@@ -42,6 +42,7 @@ module tb_fetch;
 
   bza_block_if blocks_if ();
   bza_rd_if meta_if[NUM_META_REQ] ();
+  bza_comb_rd_if comb_if[NUM_PORTS] ();
   bza_axi_rd_if axi_if[NUM_PORTS] ();
   bza_kv_if kv_if ();
   bza_retire_if retire_if ();
@@ -63,6 +64,7 @@ module tb_fetch;
       .rst_n(rst_n),
       .blocks(blocks_if),
       .meta(meta_if),
+      .comb(comb_if),
       .port(axi_if),
       .kv(kv_if),
       .query_commit(query_commit),
@@ -218,6 +220,16 @@ module tb_fetch;
   // the job queue and the append path have their reads issued for a killed job
   localparam logic [NUM_META_REQ-1:0] META_KILL_KEEP = NUM_META_REQ'((1 << META_REQ_DESC)
       | (1 << META_REQ_SOURCE) | (1 << META_REQ_APPEND_SCALE));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_comb
+    tb_fetch_comb_req #(
+        .PORT(p)
+    ) u_comb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .rd(comb_if[p])
+    );
+  end
 
   for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_req
     tb_fetch_meta_req #(
@@ -889,6 +901,7 @@ module tb_fetch;
     mem_exokay_pct = 0;
     mem_interleave = 1'b0;
     meta_target = 0;
+    comb_pct = 0;
     meta_valid_pct = 30;
     meta_ready_pct = 80;
     meta_narrow_pct = 30;
@@ -939,7 +952,7 @@ module tb_fetch;
 
   function automatic bit settled();
     return retire_index == plans.size() && scales.size() == 0 && pulls.size() == 0 && v_checks.size() == 0
-        && frees_due.size() == 0 && meta_done();
+        && frees_due.size() == 0 && meta_done() && comb_open.sum() == 0;
   endfunction
 
   task automatic wait_settled(input string name);
@@ -947,6 +960,9 @@ module tb_fetch;
     start = cycle;
     while (!settled()) begin
       @(negedge clk);
+      if (retire_index == plans.size()) begin
+        comb_pct = 0;
+      end
       if (cycle - start > 64'(WATCHDOG_CYCLES)) begin
         $fatal(1, "tb_fetch: %s stalled (watchdog after %0d cycles, %0d of %0d retired)", name,
                WATCHDOG_CYCLES, retire_index, plans.size());
@@ -963,6 +979,8 @@ module tb_fetch;
         $sformatf("%s: reorder slots still held", name));
     for (int p = 0; p < NUM_PORTS; p++) begin
       check(u_dut.u_hub.slot_busy_q[p] == '0, $sformatf("%s: metadata slot still held", name));
+      check(comb_open[p] == 0 && u_dut.u_hub.meta_count_q[p] == '0, $sformatf(
+            "%s: combiner or metadata burst still outstanding on port %0d", name, p));
     end
     check(u_dut.u_issue.active_q == '0, $sformatf("%s: fetch slot still active", name));
     check(u_dut.u_merge.drain_credit_q == 1 && u_dut.u_merge.query_credit_q == 0, $sformatf(
@@ -1041,8 +1059,11 @@ module tb_fetch;
     commit_pct = 30;
     free_delay_max = 60;
     v_delay = 3;
+    comb_pct = 20;
     add_random_parts(160, 300, 0, 0, 0);
     finish_scenario("random traffic");
+    check(comb_issued > 100 && comb_answered == comb_issued, $sformatf(
+          "random traffic: %0d of %0d combiner bursts answered", comb_answered, comb_issued));
   endtask
 
   // an error on the very last beat of a partition, then a clean partition behind it

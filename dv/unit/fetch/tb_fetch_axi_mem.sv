@@ -95,7 +95,9 @@ module tb_fetch_axi_mem
     end else begin
       check(b.size == 6 || (b.size == 3 && b.len == 0), $sformatf(
             "port %0d: metadata burst size %0d length %0d", PORT, b.size, b.len));
-      meta_spread[3'((b.addr-META_BASE)>>28)][PORT]++;
+      if (b.id < COMB_ID_BASE) begin
+        meta_spread[3'((b.addr-META_BASE)>>28)][PORT]++;
+      end
     end
     bursts.push_back(b);
   endfunction

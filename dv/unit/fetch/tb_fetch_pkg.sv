@@ -3,6 +3,7 @@ package tb_fetch_pkg;
 
   localparam logic [ADDR_W-1:0] KV_BASE = 64'h0000_0010_0000_0000;
   localparam logic [ADDR_W-1:0] META_BASE = 64'h0000_0020_0000_0000;
+  localparam logic [ADDR_W-1:0] COMB_BASE = 64'h0000_0030_0000_0000;
   localparam int unsigned PART_SHIFT = 20;
   localparam int unsigned BLOCK_SHIFT = 12;
   localparam int unsigned CLOCK_PERIOD = 10;
@@ -124,6 +125,12 @@ package tb_fetch_pkg;
   int unsigned meta_peak[NUM_PORTS];
   int unsigned meta_spread[NUM_META_REQ][NUM_PORTS];
 
+  // scratch reads of the combiner on every port
+  int unsigned comb_pct = 0;
+  int unsigned comb_open[NUM_PORTS];
+  longint unsigned comb_issued;
+  longint unsigned comb_answered;
+
   function automatic void clear_tracking();
     err_beat.delete();
     err_resp.delete();
@@ -133,6 +140,8 @@ package tb_fetch_pkg;
     poison_time.delete();
     kv_late_ar.delete();
     kv_beats_sent = 0;
+    comb_issued   = 0;
+    comb_answered = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_peak[p] = 0;
       meta_peak[p] = 0;
