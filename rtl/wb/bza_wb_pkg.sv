@@ -35,6 +35,28 @@ package bza_wb_pkg;
 
   typedef logic [FP64_W-1:0] fp64_t;
 
+  // the combiner's buffer
+  localparam int unsigned COMB_REGION_W = $clog2(COMB_PORT_BURSTS);
+  localparam int unsigned COMB_PAIR_W = $clog2(MAX_BURST_BEATS / 2);
+  localparam int unsigned COMB_BANK_DEPTH = COMB_PORT_BURSTS * MAX_BURST_BEATS / 2;
+  localparam int unsigned COMB_BEAT_W = $clog2(MAX_BURST_BEATS);
+  localparam int unsigned COMB_COUNT_W = $clog2(MAX_BURST_BEATS + 1);
+  localparam int unsigned COMB_ORDER_DEPTH = NUM_PORTS * COMB_PORT_BURSTS + COMB_ENTRIES;
+  localparam int unsigned RECORD_POS_W = $clog2(SCRATCH_ROW_BEATS);
+  localparam int unsigned MSTAR_WORD = 2;
+
+  // a scratch burst of the combiner, or the end of an entry's reads, in request order
+  typedef struct packed {
+    logic                     marker;
+    logic [COMB_ENTRY_W-1:0]  entry;
+    logic [PORT_W-1:0]        port;
+    logic [COMB_REGION_W-1:0] region;
+    logic [COMB_BEAT_W-1:0]   beats_m1;
+    logic                     mstar;
+    logic                     row_end;
+    logic [ADDR_W-1:0]        addr;
+  } comb_order_t;
+
   // one quarter row on its way to the output divider
   typedef struct packed {
     logic [SLOT_W-1:0]           slot;

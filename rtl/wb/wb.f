@@ -9,6 +9,9 @@ rtl/wb/bza_wb_conv.sv
 rtl/wb/bza_wb_ser.sv
 rtl/wb/bza_wb_wrq.sv
 rtl/wb/bza_wb_wr.sv
+rtl/wb/bza_wb_comb_read.sv
+rtl/wb/bza_wb_comb_buf.sv
+rtl/wb/bza_wb_comb_merge.sv
 rtl/wb/bza_wb_comb.sv
 rtl/wb/bza_wb.sv
 rtl/wb/bza_wr_arb.sv

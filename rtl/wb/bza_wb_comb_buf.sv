@@ -1,0 +1,302 @@
+module bza_wb_comb_buf
+  import bza_pkg::*;
+  import bza_wb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PORTS-1:0] beat_valid,
+    input logic [AXI_ID_W-1:0] beat_id[NUM_PORTS],
+    input logic [AXI_DATA_W-1:0] beat_data[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] beat_err,
+    output logic order_space,
+    input logic order_push,
+    input comb_order_t order_item,
+    input logic [COMB_ENTRIES-1:0] stop,
+    input logic [COMB_ENTRIES-1:0] error_clear,
+    output logic free_valid,
+    output logic [PORT_W-1:0] free_port,
+    output logic [COMB_REGION_W-1:0] free_region,
+    output logic marker_valid,
+    input logic marker_pop,
+    input logic row_moved,
+    output logic row_wait,
+    output logic reading,
+    output logic error_valid,
+    input logic error_ready,
+    output logic [COMB_ENTRY_W-1:0] error_entry,
+    output logic [ADDR_W-1:0] error_addr,
+    output logic [1:0] out_valid,
+    output logic [AXI_DATA_W-1:0] out_data[2],
+    output logic out_mstar,
+    output logic [RECORD_POS_W-1:0] out_pos[2],
+    output logic out_row_end
+);
+
+  localparam int unsigned ORDER_W = $clog2(COMB_ORDER_DEPTH);
+  localparam int unsigned ORDER_COUNT_W = $clog2(COMB_ORDER_DEPTH + 1);
+
+  // beats from the ports, registered once on the long path from the read ports
+  logic [NUM_PORTS-1:0] in_valid;
+  logic [COMB_REGION_W-1:0] in_region[NUM_PORTS];
+  logic [AXI_DATA_W-1:0] in_data[NUM_PORTS];
+  logic [NUM_PORTS-1:0] in_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= '0;
+    end else begin
+      in_valid <= beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (beat_valid[p]) begin
+        in_region[p] <= COMB_REGION_W'(beat_id[p] - AXI_ID_W'(COMB_ID_BASE));
+        in_data[p] <= beat_data[p];
+        in_err[p] <= beat_err[p];
+      end
+    end
+  end
+
+  // beats received and errors seen per region
+  logic [COMB_COUNT_W-1:0] received[NUM_PORTS][COMB_PORT_BURSTS];
+  logic [COMB_PORT_BURSTS-1:0] region_err[NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        region_err[p] <= '0;
+        for (int r = 0; r < COMB_PORT_BURSTS; r++) begin
+          received[p][r] <= '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int r = 0; r < COMB_PORT_BURSTS; r++) begin
+          if (free_valid && free_port == PORT_W'(p) && free_region == COMB_REGION_W'(r)) begin
+            received[p][r]   <= '0;
+            region_err[p][r] <= 1'b0;
+          end else if (in_valid[p] && in_region[p] == COMB_REGION_W'(r)) begin
+            received[p][r] <= received[p][r] + 1'b1;
+            if (in_err[p]) begin
+              region_err[p][r] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // request order
+  comb_order_t order_q[COMB_ORDER_DEPTH];
+  logic [ORDER_W-1:0] order_wr;
+  logic [ORDER_W-1:0] order_rd;
+  logic [ORDER_COUNT_W-1:0] order_count;
+  logic order_pop;
+  comb_order_t head;
+  logic head_valid;
+
+  assign head = order_q[order_rd];
+  assign head_valid = order_count != '0;
+  assign order_space = order_count != ORDER_COUNT_W'(COMB_ORDER_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_wr <= '0;
+      order_rd <= '0;
+      order_count <= '0;
+    end else begin
+      if (order_push) begin
+        order_wr <= order_wr == ORDER_W'(COMB_ORDER_DEPTH - 1) ? '0 : order_wr + 1'b1;
+      end
+      if (order_pop) begin
+        order_rd <= order_rd == ORDER_W'(COMB_ORDER_DEPTH - 1) ? '0 : order_rd + 1'b1;
+      end
+      order_count <= order_count + ORDER_COUNT_W'(order_push) - ORDER_COUNT_W'(order_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_push) begin
+      order_q[order_wr] <= order_item;
+    end
+  end
+
+  // read-out of the head burst, two consecutive beats per cycle where they have arrived
+  logic [COMB_COUNT_W-1:0] read_index;
+  logic [COMB_COUNT_W-1:0] arrived;
+  logic [COMB_COUNT_W-1:0] burst_beats;
+  logic head_err;
+  logic head_discard;
+  logic head_burst;
+  logic err_hold;
+  logic [COMB_ENTRIES-1:0] reported;
+  logic read_one;
+  logic read_two;
+  logic read_any;
+  logic burst_done;
+  logic discard_done;
+  logic raise_error;
+  logic [RECORD_POS_W-1:0] pos;
+
+  assign arrived = received[head.port][head.region];
+  assign head_err = region_err[head.port][head.region];
+  assign burst_beats = COMB_COUNT_W'(head.beats_m1) + 1'b1;
+  assign head_burst = head_valid && !head.marker;
+  assign head_discard = head_burst && stop[head.entry];
+
+  assign raise_error = head_burst && !head_discard && !err_hold && head_err &&
+      !reported[head.entry];
+  assign read_any = head_burst && !head_discard && !row_wait && !err_hold && !raise_error &&
+      arrived > read_index;
+  assign read_two = read_any && arrived > read_index + 1'b1 && burst_beats > read_index + 1'b1;
+  assign read_one = read_any && !read_two;
+  assign burst_done = read_any &&
+      read_index + (read_two ? COMB_COUNT_W'(2) : COMB_COUNT_W'(1)) == burst_beats;
+  assign discard_done = head_discard && arrived == burst_beats;
+
+  assign marker_valid = head_valid && head.marker;
+  assign order_pop = burst_done || discard_done || (marker_valid && marker_pop);
+
+  assign free_valid = burst_done || discard_done;
+  assign free_port = head.port;
+  assign free_region = head.region;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_index <= '0;
+      row_wait <= 1'b0;
+      err_hold <= 1'b0;
+      reported <= '0;
+      pos <= '0;
+    end else begin
+      if (burst_done || discard_done) begin
+        read_index <= '0;
+      end else if (read_any) begin
+        read_index <= read_index + (read_two ? COMB_COUNT_W'(2) : COMB_COUNT_W'(1));
+      end
+
+      if (burst_done && head.row_end) begin
+        row_wait <= 1'b1;
+      end else if (row_moved) begin
+        row_wait <= 1'b0;
+      end
+
+      if (raise_error) begin
+        err_hold <= 1'b1;
+      end else if (error_ready) begin
+        err_hold <= 1'b0;
+      end
+
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        if (error_clear[e]) begin
+          reported[e] <= 1'b0;
+        end else if (raise_error && head.entry == COMB_ENTRY_W'(e)) begin
+          reported[e] <= 1'b1;
+        end
+      end
+
+      if (read_any && head.mstar) begin
+        pos <= '0;
+      end else if (read_two) begin
+        pos <= pos >= RECORD_POS_W'(SCRATCH_ROW_BEATS - 2) ?
+            pos - RECORD_POS_W'(SCRATCH_ROW_BEATS - 2) : pos + RECORD_POS_W'(2);
+      end else if (read_one) begin
+        pos <= pos == RECORD_POS_W'(SCRATCH_ROW_BEATS - 1) ? '0 : pos + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (raise_error) begin
+      error_entry <= head.entry;
+      error_addr  <= head.addr;
+    end
+  end
+
+  assign error_valid = rst_n && err_hold;
+
+  // even and odd beats of each bank
+  logic [AXI_DATA_W-1:0] even_data[NUM_PORTS];
+  logic [AXI_DATA_W-1:0] odd_data[NUM_PORTS];
+  logic [COMB_PAIR_W-1:0] next_pair;
+  logic read_even;
+  logic read_odd;
+
+  assign next_pair = read_index[COMB_BEAT_W-1:1] + 1'b1;
+  assign read_even = read_any && (!read_index[0] || read_two);
+  assign read_odd  = read_any && (read_index[0] || read_two);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bank
+    logic [COMB_PAIR_W-1:0] write_pair;
+    logic write_odd;
+
+    assign write_pair = received[p][in_region[p]][COMB_BEAT_W-1:1];
+    assign write_odd  = received[p][in_region[p]][0];
+
+    bza_ram_1r1w #(
+        .DEPTH(COMB_BANK_DEPTH),
+        .WIDTH(AXI_DATA_W)
+    ) u_even (
+        .clk(clk),
+        .wr_en(in_valid[p] && !write_odd),
+        .wr_addr({in_region[p], write_pair}),
+        .wr_data(in_data[p]),
+        .rd_en(read_even && head.port == PORT_W'(p)),
+        .rd_addr({head.region, read_index[0] ? next_pair : read_index[COMB_BEAT_W-1:1]}),
+        .rd_data(even_data[p])
+    );
+
+    bza_ram_1r1w #(
+        .DEPTH(COMB_BANK_DEPTH),
+        .WIDTH(AXI_DATA_W)
+    ) u_odd (
+        .clk(clk),
+        .wr_en(in_valid[p] && write_odd),
+        .wr_addr({in_region[p], write_pair}),
+        .wr_data(in_data[p]),
+        .rd_en(read_odd && head.port == PORT_W'(p)),
+        .rd_addr({head.region, read_index[COMB_BEAT_W-1:1]}),
+        .rd_data(odd_data[p])
+    );
+  end
+
+  // tags follow the read by one cycle, then the data is registered for the merge
+  logic [1:0] read_valid;
+  logic read_swap;
+  logic [PORT_W-1:0] read_port;
+  logic read_mstar;
+  logic [RECORD_POS_W-1:0] read_pos[2];
+  logic read_row_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= '0;
+      out_valid  <= '0;
+    end else begin
+      read_valid <= {read_two, read_any};
+      out_valid  <= read_valid;
+    end
+  end
+
+  assign reading = read_valid != '0;
+
+  always_ff @(posedge clk) begin
+    read_swap <= read_index[0];
+    read_port <= head.port;
+    read_mstar <= head.mstar;
+    read_pos[0] <= pos;
+    read_pos[1] <= pos == RECORD_POS_W'(SCRATCH_ROW_BEATS - 1) ? '0 : pos + 1'b1;
+    read_row_end <= burst_done && head.row_end;
+  end
+
+  always_ff @(posedge clk) begin
+    out_data[0] <= read_swap ? odd_data[read_port] : even_data[read_port];
+    out_data[1] <= read_swap ? even_data[read_port] : odd_data[read_port];
+    out_mstar <= read_mstar;
+    out_pos <= read_pos;
+    out_row_end <= read_row_end;
+  end
+
+endmodule

@@ -1,0 +1,298 @@
+module bza_wb_comb_chk
+  import bza_pkg::*;
+  import bza_wb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start_valid,
+    input logic start_ready,
+    input logic [COMB_ENTRY_W-1:0] start_entry,
+    input logic [PART_CNT_W-1:0] start_count,
+    input logic [ADDR_W-1:0] start_scratch,
+    input logic [COMB_ENTRIES-1:0] stop,
+    input logic end_valid,
+    input logic [COMB_ENTRY_W-1:0] end_entry,
+    input logic error_valid,
+    input logic error_ready,
+    input logic [COMB_ENTRY_W-1:0] error_entry,
+    input logic [ADDR_W-1:0] error_addr,
+    input logic [NUM_PORTS-1:0] ar_valid,
+    input logic [NUM_PORTS-1:0] ar_ready,
+    input logic [AXI_ID_W-1:0] ar_id[NUM_PORTS],
+    input logic [ADDR_W-1:0] ar_addr[NUM_PORTS],
+    input logic [AXI_LEN_W-1:0] ar_len[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] beat_valid,
+    input logic [AXI_ID_W-1:0] beat_id[NUM_PORTS],
+    input logic [COMB_PORT_BURSTS-1:0] region_busy[NUM_PORTS],
+    input logic issue,
+    input logic [PORT_W-1:0] issue_port,
+    input logic [COMB_REGION_W-1:0] issue_region,
+    input logic free_valid,
+    input logic [PORT_W-1:0] free_port,
+    input logic [COMB_REGION_W-1:0] free_region,
+    input logic [COMB_COUNT_W-1:0] received[NUM_PORTS][COMB_PORT_BURSTS],
+    input logic order_push,
+    input logic order_space,
+    input logic order_empty,
+    input logic read_idle,
+    input logic row_moved,
+    input logic present_full,
+    input logic out_valid,
+    input logic out_take,
+    input quarter_t out_meta
+);
+
+  localparam int unsigned BOUNDARY_BYTES = 4096;
+
+  // nothing is offered or accepted in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !start_ready && !end_valid && !error_valid &&
+                   ar_valid == '0 && !out_valid)
+  else $error("combiner handshake active in reset");
+
+  // the queue holds an offered entry until it is taken or stopped
+  logic [COMB_ENTRY_W+PART_CNT_W+ADDR_W-1:0] start_fields;
+
+  assign start_fields = {start_entry, start_count, start_scratch};
+
+  logic start_wait_q;
+  logic [COMB_ENTRY_W+PART_CNT_W+ADDR_W-1:0] start_fields_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_wait_q <= 1'b0;
+    end else begin
+      start_wait_q <= start_valid && !start_ready && !stop[start_entry];
+    end
+    start_fields_q <= start_fields;
+  end
+
+  a_start_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) start_wait_q |->
+                   stop[start_fields_q[PART_CNT_W+ADDR_W+:COMB_ENTRY_W]] ||
+                   (start_valid && start_fields == start_fields_q))
+  else $error("combine start withdrawn or changed before it was taken");
+
+  a_start_count :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |->
+                   start_count >= PART_CNT_W'(2) && start_scratch[5:0] == '0)
+  else $error("combine started with fewer than two partitions or an unaligned scratch area");
+
+  // every entry taken ends exactly once
+  logic [COMB_ENTRIES-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        if (start_valid && start_ready && start_entry == COMB_ENTRY_W'(e)) begin
+          held[e] <= 1'b1;
+        end else if (end_valid && end_entry == COMB_ENTRY_W'(e)) begin
+          held[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid && start_ready |->
+                   !held[start_entry])
+  else $error("combiner took entry %0d while it still held it", start_entry);
+
+  a_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> held[end_entry])
+  else $error("combiner ended entry %0d that it did not hold", end_entry);
+
+  a_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> held[error_entry])
+  else $error("read error reported for entry %0d that the combiner does not hold", error_entry);
+
+  logic error_wait_q;
+  logic [COMB_ENTRY_W+ADDR_W-1:0] error_fields_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_wait_q <= 1'b0;
+    end else begin
+      error_wait_q <= error_valid && !error_ready;
+    end
+    error_fields_q <= {error_entry, error_addr};
+  end
+
+  a_error_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) error_wait_q |->
+                   error_valid && {error_entry, error_addr} == error_fields_q)
+  else $error("combiner read error withdrawn or changed before it was taken");
+
+  // addresses to the ports
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0] len;
+    logic [AXI_ID_W-1:0] rid;
+    logic [COMB_REGION_W-1:0] beat_region;
+    logic [COMB_REGION_W-1:0] ar_region;
+
+    assign id = ar_id[p];
+    assign addr = ar_addr[p];
+    assign len = ar_len[p];
+    assign rid = beat_id[p];
+    assign beat_region = COMB_REGION_W'(rid - AXI_ID_W'(COMB_ID_BASE));
+    assign ar_region = COMB_REGION_W'(id - AXI_ID_W'(COMB_ID_BASE));
+
+    // the fields are compared with registered copies, as elsewhere in these checkers
+    logic ar_wait_q;
+    logic [AXI_ID_W+ADDR_W+AXI_LEN_W-1:0] ar_fields;
+    logic [AXI_ID_W+ADDR_W+AXI_LEN_W-1:0] ar_fields_q;
+
+    assign ar_fields = {id, addr, len};
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ar_wait_q <= 1'b0;
+      end else begin
+        ar_wait_q <= ar_valid[p] && !ar_ready[p];
+      end
+      ar_fields_q <= ar_fields;
+    end
+
+    a_ar_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) ar_wait_q |->
+                     ar_valid[p] && ar_fields == ar_fields_q)
+    else $error("combiner address on port %0d withdrawn or changed before it was taken", p);
+
+    a_ar_shape :
+    assert property (@(posedge clk) disable iff (!rst_n) ar_valid[p] |->
+                     addr[5:0] == '0 && len < AXI_LEN_W'(MAX_BURST_BEATS) &&
+                     {1'b0, addr[11:0]} + ({6'd0, len} + 13'd1) * 13'd64 <= 13'(BOUNDARY_BYTES))
+    else $error("combiner burst on port %0d misaligned, too long or across 4 KB", p);
+
+    // an address leaves only for a region reserved to it, and a beat lands only in one
+    a_ar_region :
+    assert property (@(posedge clk) disable iff (!rst_n) ar_valid[p] |->
+                     id >= AXI_ID_W'(COMB_ID_BASE) &&
+                     id < AXI_ID_W'(COMB_ID_BASE + COMB_PORT_BURSTS) &&
+                     region_busy[p][ar_region])
+    else $error("combiner address on port %0d without a reserved region", p);
+
+    a_beat_region :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_valid[p] |->
+                     rid >= AXI_ID_W'(COMB_ID_BASE) &&
+                     rid < AXI_ID_W'(COMB_ID_BASE + COMB_PORT_BURSTS) &&
+                     region_busy[p][beat_region])
+    else $error("combiner beat on port %0d for a region that is not reserved", p);
+
+    for (genvar r = 0; r < COMB_PORT_BURSTS; r++) begin : g_region
+      logic [COMB_COUNT_W-1:0] count;
+
+      assign count = received[p][r];
+
+      a_region_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) count <= MAX_BURST_BEATS)
+      else $error("region %0d of port %0d holds more than a burst", r, p);
+
+      a_region_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) !region_busy[p][r] |-> count == '0)
+      else $error("free region %0d of port %0d holds beats", r, p);
+    end
+  end
+
+  a_issue_free :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |->
+                   !region_busy[issue_port][issue_region])
+  else $error("combiner region reserved twice");
+
+  a_free_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |->
+                   region_busy[free_port][free_region])
+  else $error("combiner freed a region that was not reserved");
+
+  a_order_space :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_space)
+  else $error("combiner request order overflows");
+
+  // with no entry held, no region stays reserved
+  logic any_busy;
+
+  always_comb begin
+    any_busy = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      any_busy = any_busy || region_busy[p] != '0;
+    end
+  end
+
+  a_regions_released :
+  assert property (@(posedge clk) disable iff (!rst_n) held == '0 && read_idle && order_empty
+                   |-> !any_busy)
+  else $error("combiner regions reserved with no entry held");
+
+  // rows to normalization
+  a_present_free :
+  assert property (@(posedge clk) disable iff (!rst_n) row_moved |-> !present_full)
+  else $error("combiner row moved over a row still presented");
+
+  logic out_wait_q;
+  quarter_t out_meta_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_wait_q <= 1'b0;
+    end else begin
+      out_wait_q <= out_valid && !out_take;
+    end
+    out_meta_q <= out_meta;
+  end
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_wait_q |->
+                   out_valid && out_meta == out_meta_q)
+  else $error("combiner quarter withdrawn or changed before it was taken");
+
+  a_out_quarters :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_take &&
+                   out_meta.quarter != '1 |=> out_valid)
+  else $error("combiner row presented with a gap between its quarters");
+
+endmodule
+
+bind bza_wb_comb bza_wb_comb_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start_valid(comb.start_valid),
+    .start_ready(comb.start_ready),
+    .start_entry(comb.start_entry),
+    .start_count(comb.start_count),
+    .start_scratch(comb.start_scratch),
+    .stop(comb.stop),
+    .end_valid(comb.end_valid),
+    .end_entry(comb.end_entry),
+    .error_valid(comb.error_valid),
+    .error_ready(comb.error_ready),
+    .error_entry(comb.error_entry),
+    .error_addr(comb.error_addr),
+    .ar_valid(port_ar_valid),
+    .ar_ready(ar_ready),
+    .ar_id(ar_id),
+    .ar_addr(ar_addr),
+    .ar_len(ar_len),
+    .beat_valid(beat_valid),
+    .beat_id(beat_id),
+    .region_busy(u_read.region_busy),
+    .issue(u_read.issue),
+    .issue_port(u_read.port),
+    .issue_region(u_read.region[u_read.port]),
+    .free_valid(free_valid),
+    .free_port(free_port),
+    .free_region(free_region),
+    .received(u_buf.received),
+    .order_push(order_push),
+    .order_space(order_space),
+    .order_empty(u_buf.order_count == '0),
+    .read_idle(u_read.state == u_read.RD_IDLE),
+    .row_moved(row_moved),
+    .present_full(present_full),
+    .out_valid(out_valid),
+    .out_take(out_take),
+    .out_meta(out_meta)
+);

@@ -1,0 +1,224 @@
+module bza_wb_comb_read
+  import bza_pkg::*;
+  import bza_wb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start_valid,
+    output logic start_ready,
+    input logic [COMB_ENTRY_W-1:0] start_entry,
+    input logic [QTOK_W-1:0] start_qtok,
+    input logic [PART_CNT_W-1:0] start_count,
+    // the scratch pointer is 64-byte aligned
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ADDR_W-1:0] start_scratch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [COMB_ENTRIES-1:0] stop,
+    input logic free_valid,
+    input logic [PORT_W-1:0] free_port,
+    input logic [COMB_REGION_W-1:0] free_region,
+    output logic [NUM_PORTS-1:0] ar_valid,
+    input logic [NUM_PORTS-1:0] ar_ready,
+    output logic [AXI_ID_W-1:0] ar_id[NUM_PORTS],
+    output logic [ADDR_W-1:0] ar_addr[NUM_PORTS],
+    output logic [AXI_LEN_W-1:0] ar_len[NUM_PORTS],
+    input logic order_space,
+    output logic order_push,
+    output comb_order_t order_item
+);
+
+  localparam int unsigned STRIDE_W = PART_CNT_W + 5;
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned BOUNDARY_BEATS = 4096 / BEAT_BYTES;
+  localparam int unsigned ROOM_W = $clog2(BOUNDARY_BEATS + 1);
+
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_HEADER,
+    RD_DATA,
+    RD_MARK
+  } read_state_e;
+
+  read_state_e state;
+  logic [COMB_ENTRY_W-1:0] entry;
+  logic [ROW_W-1:0] row;
+  logic [ROW_W-1:0] last_row;
+  logic [STRIDE_W-1:0] stride;
+  logic [STRIDE_W-1:0] last_record;
+  logic [BEAT_ADDR_W-1:0] row_base;
+  logic [BEAT_ADDR_W-1:0] addr;
+  logic [STRIDE_W-1:0] left;
+  logic [COMB_PORT_BURSTS-1:0] region_busy[NUM_PORTS];
+
+  assign start_ready = rst_n && state == RD_IDLE;
+
+  // burst size, cut at 32 beats, the end of the row and the 4 KB boundary
+  logic [ROOM_W-1:0] room;
+  logic [COMB_COUNT_W-1:0] beats;
+  logic row_done;
+
+  assign room = ROOM_W'(BOUNDARY_BEATS) - ROOM_W'(addr[$clog2(BOUNDARY_BEATS)-1:0]);
+
+  always_comb begin
+    if (state == RD_HEADER) begin
+      beats = COMB_COUNT_W'(1);
+    end else begin
+      beats = COMB_COUNT_W'(MAX_BURST_BEATS);
+      if (left < STRIDE_W'(beats)) begin
+        beats = COMB_COUNT_W'(left);
+      end
+      if (ROOM_W'(beats) > room) begin
+        beats = COMB_COUNT_W'(room);
+      end
+    end
+  end
+
+  assign row_done = STRIDE_W'(beats) == left;
+
+  // port and region of the next burst
+  logic [PORT_W-1:0] next_port;
+  logic port_found;
+  logic [PORT_W-1:0] port;
+  logic [COMB_REGION_W-1:0] region[NUM_PORTS];
+  logic [NUM_PORTS-1:0] port_open;
+  logic issue;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_open
+    assign port_open[p] = !ar_valid[p] && !(&region_busy[p]);
+
+    always_comb begin
+      region[p] = '0;
+      for (int r = COMB_PORT_BURSTS - 1; r >= 0; r--) begin
+        if (!region_busy[p][r]) begin
+          region[p] = COMB_REGION_W'(r);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    port_found = 1'b0;
+    port = '0;
+    for (int i = NUM_PORTS - 1; i >= 0; i--) begin
+      if (port_open[next_port+PORT_W'(i)]) begin
+        port_found = 1'b1;
+        port = next_port + PORT_W'(i);
+      end
+    end
+  end
+
+  assign issue = (state == RD_HEADER || state == RD_DATA) && !stop[entry] && port_found &&
+      order_space;
+
+  // walk of the entry's rows
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= RD_IDLE;
+    end else begin
+      unique case (state)
+        RD_IDLE: begin
+          if (start_valid) begin
+            state <= RD_HEADER;
+          end
+        end
+        RD_HEADER, RD_DATA: begin
+          if (stop[entry]) begin
+            state <= RD_MARK;
+          end else if (issue) begin
+            if (state == RD_HEADER) begin
+              state <= RD_DATA;
+            end else if (row_done) begin
+              state <= row == last_row ? RD_MARK : RD_HEADER;
+            end
+          end
+        end
+        default: begin
+          if (order_space) begin
+            state <= RD_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid && start_ready) begin
+      entry <= start_entry;
+      row <= '0;
+      last_row <= ROW_W'(GROUP_HEADS * start_qtok - 1);
+      stride <= STRIDE_W'(start_count) * STRIDE_W'(SCRATCH_ROW_BEATS);
+      last_record <= (STRIDE_W'(start_count) - 1'b1) * STRIDE_W'(SCRATCH_ROW_BEATS);
+      row_base <= start_scratch[ADDR_W-1:BEAT_SHIFT];
+    end else if (issue) begin
+      if (state == RD_HEADER) begin
+        addr <= row_base;
+        left <= stride;
+      end else begin
+        addr <= addr + BEAT_ADDR_W'(beats);
+        left <= left - STRIDE_W'(beats);
+        if (row_done) begin
+          row <= row + 1'b1;
+          row_base <= row_base + BEAT_ADDR_W'(stride);
+        end
+      end
+    end
+  end
+
+  // the header beat of the row's last record holds M*
+  logic [BEAT_ADDR_W-1:0] burst_addr;
+
+  assign burst_addr = state == RD_HEADER ? row_base + BEAT_ADDR_W'(last_record) : addr;
+
+  // one address register per port, whose region is reserved as it is loaded
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_port <= '0;
+      ar_valid  <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        region_busy[p] <= '0;
+      end
+    end else begin
+      if (issue) begin
+        next_port <= port + 1'b1;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (ar_valid[p] && ar_ready[p]) begin
+          ar_valid[p] <= 1'b0;
+        end
+        if (issue && port == PORT_W'(p)) begin
+          ar_valid[p] <= 1'b1;
+          region_busy[p][region[p]] <= 1'b1;
+        end
+        if (free_valid && free_port == PORT_W'(p)) begin
+          region_busy[p][free_region] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (issue && port == PORT_W'(p)) begin
+        ar_id[p]   <= AXI_ID_W'(COMB_ID_BASE) + AXI_ID_W'(region[p]);
+        ar_addr[p] <= {burst_addr, BEAT_SHIFT'(0)};
+        ar_len[p]  <= AXI_LEN_W'(beats - 1'b1);
+      end
+    end
+  end
+
+  // request order for the merge, closed by a marker once the entry issues no more
+  assign order_push = issue || (state == RD_MARK && order_space);
+
+  always_comb begin
+    order_item = '0;
+    order_item.marker = state == RD_MARK;
+    order_item.entry = entry;
+    order_item.port = port;
+    order_item.region = region[port];
+    order_item.beats_m1 = COMB_BEAT_W'(beats - 1'b1);
+    order_item.mstar = state == RD_HEADER;
+    order_item.row_end = state == RD_DATA && row_done;
+    order_item.addr = {burst_addr, BEAT_SHIFT'(0)};
+  end
+
+endmodule
