@@ -212,7 +212,7 @@ error buffer kept beside the data buffer. A narrow response carries the
 tracker is held in the requester's own holding slot in the hub and never blocks
 another requester. A held request whose job has its ``job_kill`` bit set is never
 issued. The hub answers it with ``rsp_err`` set on each of its beats, after the
-requester's earlier bursts. Requesters 0, 4 and 6 are exempt, because the
+requester's earlier bursts. Requesters 0, 4 and 5 are exempt, because the
 descriptor of a killed job still ends that job and an append killed after its
 reservation still writes. The job queue may hold at most four of the hub's sixteen
 response regions, because it reads descriptors far ahead and takes their
@@ -663,8 +663,9 @@ The rules of the interface:
   the remaining rows are presented at once with undefined data and no further read
   of the entry is issued.
 * ``error_valid`` holds its fields until ``error_ready``. The combiner finds an error
-  when the merge takes the failing burst's first beat in request order, and keeps
-  the beat in its buffer until ``error_ready``, so the R channel does not wait. The
+  in request order, at the first beat that the merge would take from a burst after a
+  failing beat of that burst has arrived, and keeps the beat in its buffer until
+  ``error_ready``, so the R channel does not wait. The
   unit gives its write errors priority, and ``error_ready`` is low for two cycles
   per write error that it reports meanwhile. The unit reports the first error of a
   job on ``bza_err_if`` and stops the job.
@@ -742,11 +743,37 @@ registers, from which the row is offered to normalization. The merge of the next
 row waits while the present registers are full. No quarter therefore waits for a
 read response once offered.
 
-The combiner in ``rtl/wb/bza_wb_comb.sv`` is at present the one-beat combiner behind
-``bza_comb_if``. It reads through requester 5 of the hub, which answers one beat per
-cycle, with at most 3 requests outstanding, so it never holds more than 3 bursts of
-a port. It takes one entry at a time and merges one beat per cycle, so it does not
-reach the read rate below.
+The combiner (``bza_wb_comb``) joins three modules. The read engine
+(``bza_wb_comb_read``) walks the rows of the entry it holds. For every burst it
+issues it pushes the burst's port, region, length, first address and place in the
+row into the request order queue of the buffer (``bza_wb_comb_buf``). The queue has
+16 places, one for each of the 12 regions and one for the end marker of each of the
+4 entries. Once the entry has issued its last burst, or in the cycle after ``stop``
+rises, the engine pushes the entry's end marker and can take the next entry.
+
+The buffer registers every R beat once on its way from the read port and writes it
+into its region, even beats into one RAM and odd beats into the other. The read-out
+takes the beats of the burst at the head of the queue in order as they arrive, two
+in a cycle when both have arrived and one otherwise, so a burst of odd length or a
+one-beat M* read costs one cycle of a single beat. After the last beat of a row it
+waits until the merged row has moved to the present registers. A beat of a stopped
+entry is not read. The burst's region is freed once all its beats have arrived.
+
+The merge (``bza_wb_comb_merge``) decodes record headers in its first stage, scales
+every word of a beat by 2^(M - M*) in the next two and reads the merge register that
+the word adds to in the third. The adder is ``bza_wb_fpadd``, five stages, so a merge
+register is read six cycles before it is written, within the eight cycles between the
+same lanes of two records, and no result is forwarded. A scaled value below the normal
+range, and a subnormal partial, is rounded once to nearest even as a subnormal. The
+merge registers start every row at +0. The present registers hold the row's sum* and
+acc* and M* as an integer for the log-sum-exp. A stopped entry's remaining rows are
+presented once its end marker is at the head of the queue and the merge has drained,
+and the merge registers are cleared for the next entry.
+
+A read error is found in request order. When the read-out would take a beat of a
+burst of which any beat has returned SLVERR or DECERR, it raises ``error_valid`` with
+the burst's first address, once for each entry, and keeps the beat in the buffer
+until ``error_ready``. Rows merged after the error carry undefined data.
 
 Read budget
 ~~~~~~~~~~~
