@@ -101,7 +101,7 @@ module tb_wb;
 
   bza_part_if part_if ();
   bza_drain_if #(.ROWS(ROWS)) drain_if ();
-  bza_rd_if scratch_if ();
+  bza_comb_rd_if scratch_if[NUM_PORTS] ();
   bza_axi_wr_if wr_if ();
   bza_retire_if retire_if ();
   bza_err_if err_if ();
@@ -114,7 +114,7 @@ module tb_wb;
       .rst_n(rst_n),
       .part(part_if),
       .drain(drain_if),
-      .scratch_rd(scratch_if),
+      .comb_rd(scratch_if),
       .result_wr(wr_if),
       .retire(retire_if),
       .err(err_if),
@@ -416,67 +416,88 @@ module tb_wb;
     aw_held = wr_if.awvalid && !wr_if.awready;
   end
 
-  // scratch reads through the hub
+  // scratch reads of the combiner, answered on every port after a random latency with the
+  // beats of different IDs interleaved
   typedef struct {
     longint unsigned addr;
     int beats;
+    int beat;
+    int id;
     bit error;
     int unsigned due;
   } read_t;
-  read_t read_q[$];
-  int unsigned r_beat = 0;
-  bit rsp_ready_now;
-  bit rsp_due;
+  read_t read_q[NUM_PORTS][$];
+  logic [NUM_PORTS-1:0] scratch_beat;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scratch_if.req_ready <= 1'b0;
-      scratch_if.rsp_valid <= 1'b0;
-    end else begin
-      if (scratch_if.req_valid && scratch_if.req_ready) begin
-        automatic longint unsigned addr = scratch_if.req_addr;
-        automatic int beats = int'(scratch_if.req_beats_m1) + 1;
-        automatic int job = job_of_addr(addr);
-        automatic bit error = covers(addr, beats, job_read_error[job]);
-        check(!scratch_if.req_narrow && scratch_if.req_check, "scratch request kind");
-        check(int'(scratch_if.req_job) == job, "scratch request job");
-        check(addr[5:0] == '0 && (addr >> 12) == (addr + 64 * longint'(beats) - 1) >> 12,
-              "scratch request alignment and 4 KB boundary");
-        check(
-            addr >= job_scratch[job] &&
-              addr + 64 * longint'(beats) <= job_scratch[job] + 34816 * longint'(job_parts[job]),
-            "scratch request inside the job's partials");
-        if (error) begin
-          expect_error(job, ST_READ_ERROR, addr);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_scratch
+    assign scratch_beat[p] = scratch_if[p].beat_valid;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        scratch_if[p].ar_ready   <= 1'b0;
+        scratch_if[p].beat_valid <= 1'b0;
+      end else begin
+        scratch_if[p].beat_valid <= 1'b0;
+        if (scratch_if[p].ar_valid && scratch_if[p].ar_ready) begin
+          automatic longint unsigned addr = scratch_if[p].ar_addr;
+          automatic int beats = int'(scratch_if[p].ar_len) + 1;
+          automatic int id = int'(scratch_if[p].ar_id);
+          automatic int job = job_of_addr(addr);
+          automatic bit error = covers(addr, beats, job_read_error[job]);
+          check(id >= COMB_ID_BASE && id < COMB_ID_BASE + COMB_PORT_BURSTS &&
+                    read_q[p].size() < COMB_PORT_BURSTS, "scratch read ID and count");
+          foreach (read_q[p][index]) begin
+            check(read_q[p][index].id != id, "scratch read ID reused while outstanding");
+          end
+          check(beats <= 32 && addr[5:0] == '0 &&
+                    (addr >> 12) == (addr + 64 * longint'(beats) - 1) >> 12,
+                "scratch request length, alignment and 4 KB boundary");
+          check(
+              addr >= job_scratch[job] &&
+                addr + 64 * longint'(beats) <= job_scratch[job] + 34816 * longint'(job_parts[job]),
+              "scratch request inside the job's partials");
+          if (error) begin
+            expect_error(job, ST_READ_ERROR, addr);
+          end
+          if (job_abort_read[job] >= 0 && kill_at[job] < 0) begin
+            kill_at[job] = cycle + job_abort_read[job];
+          end
+          read_q[p].push_back('{addr: addr, beats: beats, beat: 0, id: id, error: error,
+                               due: cycle + 10 + $urandom_range(80)});
         end
-        if (job_abort_read[job] >= 0 && kill_at[job] < 0) begin
-          kill_at[job] = cycle + job_abort_read[job];
+        if (read_q[p].size() != 0 && often(4)) begin
+          automatic int pick = -1;
+          foreach (read_q[p][index]) begin
+            if (read_q[p][index].due <= cycle && (pick < 0 || often(1))) begin
+              pick = index;
+            end
+          end
+          if (pick >= 0) begin
+            automatic bit [AXI_DATA_W-1:0] data;
+            wb_mem_read(read_q[p][pick].addr + 64 * longint'(read_q[p][pick].beat), data);
+            scratch_if[p].beat_valid <= 1'b1;
+            scratch_if[p].beat_id <= AXI_ID_W'(read_q[p][pick].id);
+            scratch_if[p].beat_data <= data;
+            scratch_if[p].beat_err <= read_q[p][pick].error;
+            scratch_if[p].beat_last <= read_q[p][pick].beat == read_q[p][pick].beats - 1;
+            read_q[p][pick].beat++;
+            if (read_q[p][pick].beat == read_q[p][pick].beats) begin
+              read_q[p].delete(pick);
+            end
+          end
         end
-        read_q.push_back('{addr: addr, beats: beats, error: error,
-                         due: cycle + 10 + $urandom_range(80)});
+        scratch_if[p].ar_ready <= often(3);
       end
-      if (scratch_if.rsp_valid && scratch_if.rsp_ready) begin
-        scratch_if.rsp_valid <= 1'b0;
-        if (r_beat == read_q[0].beats - 1) begin
-          void'(read_q.pop_front());
-          r_beat = 0;
-        end else begin
-          r_beat++;
-        end
-      end
-      rsp_ready_now = !scratch_if.rsp_valid || scratch_if.rsp_ready;
-      rsp_due = read_q.size() != 0 && read_q[0].due <= cycle;
-      if (rsp_ready_now && rsp_due && often(4)) begin
-        automatic bit [AXI_DATA_W-1:0] data;
-        wb_mem_read(read_q[0].addr + 64 * longint'(r_beat), data);
-        scratch_if.rsp_valid <= 1'b1;
-        scratch_if.rsp_data  <= data;
-        scratch_if.rsp_last  <= r_beat == read_q[0].beats - 1;
-        scratch_if.rsp_err   <= read_q[0].error;
-      end
-      scratch_if.req_ready <= often(3);
     end
   end
+
+  function automatic int reads_open();
+    automatic int open = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      open += read_q[p].size();
+    end
+    return open;
+  endfunction
 
   // retirements in partition order
   int retire_next = 0;
@@ -601,9 +622,10 @@ module tb_wb;
     aw_q.delete();
     open_q.delete();
     resp_q.delete();
-    read_q.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read_q[p].delete();
+    end
     w_beat = 0;
-    r_beat = 0;
   endtask
 
   // progress watchdog
@@ -614,7 +636,7 @@ module tb_wb;
 
   assign progress = (part_if.valid && part_if.ready) || drain_if.free
       || (wr_if.wvalid && wr_if.wready) || (wr_if.bvalid && wr_if.bready)
-      || (scratch_if.rsp_valid && scratch_if.rsp_ready) || retire_if.valid
+      || scratch_beat != '0 || retire_if.valid
       || (err_if.valid && err_if.ready);
 
   always @(posedge clk) begin
@@ -661,8 +683,9 @@ module tb_wb;
     end
     check(first_checked, "first cycle after reset observed");
     check(add_done == ADDS, "every fp64 add checked");
-    check(aw_q.size() == 0 && open_q.size() == 0 && read_q.size() == 0, "memory models drained");
-    check(!dut.u_comb.busy && !dut.u_conv.busy && dut.occupancy == '0, "unit idle at the end");
+    check(aw_q.size() == 0 && open_q.size() == 0 && reads_open() == 0, "memory models drained");
+    check(dut.u_comb.u_read.state == dut.u_comb.u_read.RD_IDLE && !dut.u_comb.present_full &&
+              !dut.u_conv.busy && dut.occupancy == '0, "unit idle at the end");
     passed += int'(wb_checks_passed());
     $display("tb_wb: %0d jobs, %0d partitions, %0d cycles", jobs, parts_total, cycle);
     $display("tb_wb: %0d passed, %0d failed", passed, failed);
@@ -676,7 +699,8 @@ module tb_wb;
   always @(posedge clk) begin
     if (!rst_n) begin
       check(
-          !part_if.ready && !drain_if.free && !scratch_if.req_valid && !scratch_if.rsp_ready &&
+          !part_if.ready && !drain_if.free && !scratch_if[0].ar_valid && !scratch_if[1].ar_valid &&
+            !scratch_if[2].ar_valid && !scratch_if[3].ar_valid &&
             !wr_if.awvalid && !wr_if.wvalid && !wr_if.bready && !retire_if.valid && !err_if.valid,
           "handshake active in reset");
     end
