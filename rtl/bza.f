@@ -17,6 +17,7 @@ rtl/if/bza_score_if.sv
 rtl/if/bza_track_if.sv
 rtl/if/bza_rsv_if.sv
 rtl/if/bza_bypass_if.sv
+rtl/if/bza_comb_if.sv
 -f rtl/fetch/fetch.f
 -f rtl/front/front.f
 -f rtl/sched/sched.f

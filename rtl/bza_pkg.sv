@@ -101,6 +101,10 @@ package bza_pkg;
   localparam int unsigned APPEND_IDX_W = $clog2(MAX_QTOK);
   localparam int unsigned DEP_MARK_LATENCY = 2;
 
+  // combine queue of the write-back unit
+  localparam int unsigned COMB_ENTRIES = 4;
+  localparam int unsigned COMB_ENTRY_W = $clog2(COMB_ENTRIES);
+
   // error reporters into the job queue
   localparam int unsigned ERR_SRC_WALK = 0;
   localparam int unsigned ERR_SRC_QUERY = 1;

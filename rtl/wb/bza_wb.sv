@@ -24,6 +24,7 @@ module bza_wb
     logic [ADDR_W-1:0]      out_ptr;
     logic [ADDR_W-1:0]      scratch_ptr;
     logic [BEAT_ADDR_W-1:0] base;
+    logic [STRIDE_W-1:0]    stride;
   } entry_t;
 
   // the partition record and the drain token carry fields for other units, and only the
@@ -43,8 +44,6 @@ module bza_wb
   entry_t entries[SLOTS];
   logic [SLOTS-1:0] slot_valid;
   logic [SLOTS-1:0] slot_drained;
-  logic [SLOTS-1:0] slot_combine;
-  logic [SLOTS-1:0] slot_resolved;
   logic [PENDING_W-1:0] slot_pending[SLOTS];
   logic [SLOTS-1:0] slot_killed;
   logic [SLOT_W-1:0] head;
@@ -58,9 +57,11 @@ module bza_wb
   assign part.ready = rst_n && occupancy < (SLOT_W + 1)'(SLOTS);
   assign accept = part.valid && part.ready;
 
-  // partial p of the job starts 34816 p bytes into its scratch
-  assign part_base = part.part.job.scratch_ptr[ADDR_W-1:6] +
-      (BEAT_ADDR_W'(part.part.index) << 9) + (BEAT_ADDR_W'(part.part.index) << 5);
+  // the row-0 record of partition p is 17 p beats into the job's scratch, and rows are
+  // 17 P beats apart
+  assign part_base = part.part.job.scratch_ptr[ADDR_W-1:6] + BEAT_ADDR_W'(record_beats(
+      PART_CNT_W'(part.part.index)
+  ));
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -72,7 +73,8 @@ module bza_wb
           qtok: part.part.job.qtok,
           out_ptr: part.part.job.out_ptr,
           scratch_ptr: part.part.job.scratch_ptr,
-          base: part_base
+          base: part_base,
+          stride: record_beats(part.part.count)
       };
     end
   end
@@ -99,12 +101,19 @@ module bza_wb
     end
   end
 
-  // retire in order
+  // Slots retire in order. The last partition of a split job goes to the ready list
+  // instead, and its retirement is sent when the job leaves the combine.
   logic head_done;
+  logic ready_push;
+  logic drain_retire;
+  logic comb_retire;
+  logic comb_retire_allowed;
+  logic [JOB_W-1:0] comb_retire_job;
 
-  assign head_done = slot_valid[head] && slot_drained[head] && slot_pending[head] == '0 &&
-      (!slot_combine[head] || slot_resolved[head]);
+  assign head_done = slot_valid[head] && slot_drained[head] && slot_pending[head] == '0;
   assign retire_now = head_done;
+  assign ready_push = retire_now && entries[head].last && entries[head].count > PART_CNT_W'(1);
+  assign drain_retire = retire_now && !ready_push;
 
   logic retire_valid;
 
@@ -112,14 +121,14 @@ module bza_wb
     if (!rst_n) begin
       retire_valid <= 1'b0;
     end else begin
-      retire_valid <= retire_now;
+      retire_valid <= drain_retire || comb_retire;
     end
   end
 
   assign retire.valid = rst_n && retire_valid;
 
   always_ff @(posedge clk) begin
-    retire.job <= entries[head].job;
+    retire.job <= drain_retire ? entries[head].job : comb_retire_job;
   end
 
   // drain decisions
@@ -130,16 +139,13 @@ module bza_wb
   logic drain_skip;
   logic drain_split;
   logic drain_start;
-  logic reading_last;
-  logic reading_scratch;
-  logic sets_full;
+  logic drain_first;
 
   assign drain_split = entries[drain_slot].count > PART_CNT_W'(1);
   assign drain_ready = drain.valid && !free_pulse && !conv_busy && slot_valid[drain_slot] &&
       !slot_drained[drain_slot];
   assign drain_skip = drain_ready && (drain.kill || job_stopped[entries[drain_slot].job]);
-  assign drain_start = drain_ready && !drain_skip &&
-      !(drain_split && entries[drain_slot].index == '0 && sets_full);
+  assign drain_start = drain_ready && !drain_skip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -153,104 +159,47 @@ module bza_wb
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (drain_start) begin
-      reading_last <= entries[drain_slot].last;
-      reading_scratch <= drain_split;
-    end
-  end
-
   assign drain.free = rst_n && free_pulse;
 
-  // maxima of the split job being written, and of those waiting to combine
-  logic signed [REF_MAX_W-1:0] set_max[MAX_SETS][MAX_ROWS];
-  logic [MAX_ROWS-1:0] set_row_valid[MAX_SETS];
-  logic [SLOT_W-1:0] set_slot[MAX_SETS];
-  logic [MAX_SET_W:0] set_head;
-  logic [MAX_SET_W:0] set_tail;
-  logic set_finish;
-  logic set_pop;
+  // Row maxima of the split job being drained. A job's partitions reach the drain one
+  // after another, so one set serves. An empty row leaves its maximum as it is.
+  logic signed [REF_MAX_W-1:0] set_max[MAX_ROWS];
+  logic [MAX_ROWS-1:0] set_row_valid;
+  logic [JOB_W-1:0] set_job;
   logic max_valid;
   logic max_first;
   logic [ROW_W-1:0] max_row;
   logic max_empty;
   logic signed [REF_MAX_W-1:0] max_value;
-  logic [MAX_SET_W-1:0] open_set;
 
-  assign open_set   = set_tail[MAX_SET_W-1:0];
-  assign sets_full  = (set_tail - set_head) == (MAX_SET_W + 1)'(MAX_SETS);
-  assign set_finish = conv_done && reading_scratch && reading_last;
+  assign drain_first = entries[drain_slot].index == '0 || set_job != entries[drain_slot].job;
 
   always_ff @(posedge clk) begin
     if (max_valid) begin
       if (max_first) begin
-        set_max[open_set][max_row] <= max_value;
-        set_row_valid[open_set][max_row] <= !max_empty;
-      end else if (!max_empty && (!set_row_valid[open_set][max_row] ||
-                                  max_value > set_max[open_set][max_row])) begin
-        set_max[open_set][max_row] <= max_value;
-        set_row_valid[open_set][max_row] <= 1'b1;
+        set_max[max_row] <= max_value;
+        set_row_valid[max_row] <= !max_empty;
+      end else if (!max_empty && (!set_row_valid[max_row] || max_value > set_max[max_row])) begin
+        set_max[max_row] <= max_value;
+        set_row_valid[max_row] <= 1'b1;
       end
-    end
-    if (set_finish) begin
-      set_slot[open_set] <= drain_slot;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      set_head <= '0;
-      set_tail <= '0;
-    end else begin
-      if (set_finish) begin
-        set_tail <= set_tail + 1'b1;
-      end
-      if (set_pop) begin
-        set_head <= set_head + 1'b1;
-      end
-    end
-  end
-
-  // start a combine once every partial of the job is acknowledged
-  logic [SLOT_W-1:0] comb_slot;
-  logic comb_waiting;
-  logic comb_busy;
-  logic comb_done;
-  logic comb_cancel;
-  logic comb_start;
-  logic comb_ready;
-  logic [JOB_W-1:0] comb_job;
-  logic [ROW_W-1:0] comb_max_row;
-
-  assign comb_slot = set_slot[set_head[MAX_SET_W-1:0]];
-  assign comb_waiting = set_head != set_tail && !comb_busy;
-
-  always_comb begin
-    comb_ready = 1'b1;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_valid[slot] && entries[slot].job == entries[comb_slot].job &&
-          !(slot_drained[slot] && slot_pending[slot] == '0)) begin
-        comb_ready = 1'b0;
-      end
-    end
-  end
-
-  assign comb_cancel = comb_waiting && job_stopped[entries[comb_slot].job];
-  assign comb_start = comb_waiting && !comb_cancel && comb_ready;
-  assign set_pop = comb_cancel || comb_done;
-
-  always_ff @(posedge clk) begin
-    if (comb_start) begin
-      comb_job <= entries[comb_slot].job;
+      set_job <= '0;
+    end else if (drain_start && drain_split) begin
+      set_job <= entries[drain_slot].job;
     end
   end
 
   // pending beats and the state of every slot
   logic ack_valid;
-  logic [SLOT_W-1:0] ack_slot;
+  logic [OWNER_W-1:0] ack_owner;
   logic [BURST_LEN_W-1:0] ack_len;
   logic drop_valid;
-  logic [SLOT_W-1:0] drop_slot;
+  logic [OWNER_W-1:0] drop_owner;
   logic [BURST_LEN_W-1:0] drop_len;
 
   always_ff @(posedge clk) begin
@@ -260,10 +209,8 @@ module bza_wb
       for (int slot = 0; slot < SLOTS; slot++) begin
         automatic logic [PENDING_W-1:0] pending = slot_pending[slot];
         if (accept && tail == SLOT_W'(slot)) begin
-          slot_valid[slot] <= 1'b1;
+          slot_valid[slot]   <= 1'b1;
           slot_drained[slot] <= 1'b0;
-          slot_combine[slot] <= 1'b0;
-          slot_resolved[slot] <= 1'b0;
           pending = '0;
         end
         if (retire_now && head == SLOT_W'(slot)) begin
@@ -273,20 +220,13 @@ module bza_wb
           slot_drained[slot] <= 1'b1;
         end
         if (drain_start && drain_slot == SLOT_W'(slot)) begin
-          slot_combine[slot] <= drain_split && entries[drain_slot].last;
           pending = drain_split ? scratch_beats(entries[drain_slot].qtok) :
               output_beats(entries[drain_slot].qtok);
         end
-        if ((comb_start || comb_cancel) && comb_slot == SLOT_W'(slot)) begin
-          slot_resolved[slot] <= 1'b1;
-        end
-        if (comb_start && comb_slot == SLOT_W'(slot)) begin
-          pending = pending + output_beats(entries[comb_slot].qtok);
-        end
-        if (ack_valid && ack_slot == SLOT_W'(slot)) begin
+        if (ack_valid && ack_owner == OWNER_W'(slot)) begin
           pending = pending - PENDING_W'(ack_len);
         end
-        if (drop_valid && drop_slot == SLOT_W'(slot)) begin
+        if (drop_valid && drop_owner == OWNER_W'(slot)) begin
           pending = pending - PENDING_W'(drop_len);
         end
         slot_pending[slot] <= pending;
@@ -294,17 +234,32 @@ module bza_wb
     end
   end
 
-  // first error of each job
+  // First error of each job. Write errors go first, and a read error of the combiner
+  // waits for them in its buffer.
   logic write_error;
-  logic [SLOT_W-1:0] write_error_slot;
+  logic [OWNER_W-1:0] write_error_owner;
   logic [ADDR_W-1:0] write_error_addr;
+  logic [JOB_W-1:0] write_error_job;
+  logic read_error_valid;
   logic read_error;
+  logic read_error_ready;
+  logic [JOB_W-1:0] read_error_job;
   logic [ADDR_W-1:0] read_error_addr;
   logic [JOB_W-1:0] error_job;
   logic error_held;
+  logic [COMB_ENTRIES-1:0] entry_stopped;
+  logic [JOB_W-1:0] entry_job[COMB_ENTRIES];
 
+  assign write_error_job = write_error_owner < OWNER_W'(SLOTS) ?
+      entries[SLOT_W'(write_error_owner)].job :
+      entry_job[COMB_ENTRY_W'(write_error_owner - OWNER_W'(SLOTS))];
+  assign read_error_ready = !error_held && !write_error;
+  assign read_error = read_error_valid && read_error_ready;
   assign err.valid = rst_n && error_held;
-  assign error_job = write_error ? entries[write_error_slot].job : comb_job;
+  assign error_job = write_error ? write_error_job : read_error_job;
+
+  // a combine retirement waits while the unit reports an error, so the report comes first
+  assign comb_retire_allowed = !drain_retire && !error_held && !write_error && !read_error_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -344,7 +299,7 @@ module bza_wb
   quarter_t start_meta;
 
   assign start_meta = '{
-          slot: drain_slot,
+          owner: OWNER_W'(drain_slot),
           combined: 1'b0,
           row: '0,
           quarter: '0,
@@ -361,9 +316,10 @@ module bza_wb
       .rst_n(rst_n),
       .start(drain_start),
       .start_scratch(drain_split),
-      .start_first(entries[drain_slot].index == '0),
+      .start_first(drain_first),
       .start_meta(start_meta),
       .start_base(entries[drain_slot].base),
+      .start_stride(entries[drain_slot].stride),
       .busy(conv_busy),
       .done(conv_done),
       .rd_row(drain.rd_row),
@@ -392,26 +348,35 @@ module bza_wb
   logic scratch_push;
   logic [AXI_DATA_W-1:0] scratch_push_data;
   logic [BEAT_ADDR_W-1:0] scratch_push_addr;
-  logic [SLOT_W-1:0] scratch_push_slot;
+  logic [OWNER_W-1:0] scratch_push_owner;
   logic scratch_push_last;
+
+  // the last partial of a row carries M*, taken from the set after this row's update
+  fp64_t conv_job_max;
+  logic conv_last_partial;
+
+  assign conv_last_partial = entries[SLOT_W'(conv_meta.owner)].last;
+  assign conv_job_max = conv_last_partial ? ref_max_fp64(
+      set_max[conv_meta.row], !set_row_valid[conv_meta.row]
+  ) : '0;
 
   bza_wb_ser u_ser (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(conv_valid && conv_scratch),
-      .in_slot(conv_meta.slot),
-      .in_row(conv_meta.row),
+      .in_owner(conv_meta.owner),
       .in_quarter(conv_meta.quarter),
       .in_base(conv_base),
       .in_max(conv_max),
       .in_sum(conv_sum),
+      .in_job_max(conv_job_max),
       .in_acc(conv_acc),
       .in_take(ser_take),
       .push_space(scratch_space),
       .push_valid(scratch_push),
       .push_data(scratch_push_data),
       .push_addr(scratch_push_addr),
-      .push_slot(scratch_push_slot),
+      .push_owner(scratch_push_owner),
       .push_last(scratch_push_last)
   );
 
@@ -428,7 +393,7 @@ module bza_wb
       .push_valid(scratch_push),
       .push_data(scratch_push_data),
       .push_addr(scratch_push_addr),
-      .push_slot(scratch_push_slot),
+      .push_owner(scratch_push_owner),
       .push_last(scratch_push_last),
       .burst_valid(scratch_burst_valid),
       .burst(scratch_burst),
@@ -437,7 +402,41 @@ module bza_wb
       .data_pop(scratch_data_pop)
   );
 
-  // combiner
+  // ready list, combine queue and combiner
+  bza_comb_if comb ();
+
+  logic comb_start;
+
+  assign comb_start = comb.start_valid && comb.start_ready;
+
+  bza_wb_ready u_ready (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_stopped(job_stopped),
+      .push_valid(ready_push),
+      .push_job(entries[head].job),
+      .push_qtok(entries[head].qtok),
+      .push_count(entries[head].count),
+      .push_scratch(entries[head].scratch_ptr),
+      .push_out(entries[head].out_ptr),
+      .comb(comb),
+      .ack_valid(ack_valid && ack_owner >= OWNER_W'(SLOTS)),
+      .ack_entry(COMB_ENTRY_W'(ack_owner - OWNER_W'(SLOTS))),
+      .ack_len(ack_len),
+      .drop_valid(drop_valid && drop_owner >= OWNER_W'(SLOTS)),
+      .drop_entry(COMB_ENTRY_W'(drop_owner - OWNER_W'(SLOTS))),
+      .drop_len(drop_len),
+      .entry_stopped(entry_stopped),
+      .entry_job(entry_job),
+      .read_error_valid(read_error_valid),
+      .read_error_job(read_error_job),
+      .read_error_addr(read_error_addr),
+      .read_error_ready(read_error_ready),
+      .retire_allowed(comb_retire_allowed),
+      .retire_valid(comb_retire),
+      .retire_job(comb_retire_job)
+  );
+
   logic comb_valid;
   quarter_t comb_meta;
   fp64_t comb_sum;
@@ -447,23 +446,8 @@ module bza_wb
   bza_wb_comb u_comb (
       .clk(clk),
       .rst_n(rst_n),
-      .start(comb_start),
-      .start_job(entries[comb_slot].job),
-      .start_qtok(entries[comb_slot].qtok),
-      .start_count(entries[comb_slot].count),
-      .start_scratch(entries[comb_slot].scratch_ptr),
-      .start_out_ptr(entries[comb_slot].out_ptr),
-      .start_slot(comb_slot),
-      .killed(job_stopped[comb_job]),
-      .busy(comb_busy),
-      .done(comb_done),
-      .max_row(comb_max_row),
-      .max_valid(set_row_valid[set_head[MAX_SET_W-1:0]][comb_max_row]),
-      .max_value(set_max[set_head[MAX_SET_W-1:0]][comb_max_row]),
+      .comb(comb),
       .rd(scratch_rd),
-      .error_valid(read_error),
-      .error_addr(read_error_addr),
-      .error_stall(error_held || write_error),
       .out_valid(comb_valid),
       .out_meta(comb_meta),
       .out_sum(comb_sum),
@@ -524,7 +508,7 @@ module bza_wb
   logic output_push;
   logic [AXI_DATA_W-1:0] output_push_data;
   logic [BEAT_ADDR_W-1:0] output_push_addr;
-  logic [SLOT_W-1:0] output_push_slot;
+  logic [OWNER_W-1:0] output_push_owner;
   logic output_push_last;
   logic lse_push;
   lse_entry_t lse_entry;
@@ -542,7 +526,7 @@ module bza_wb
       .beat_valid(output_push),
       .beat_data(output_push_data),
       .beat_addr(output_push_addr),
-      .beat_slot(output_push_slot),
+      .beat_owner(output_push_owner),
       .beat_last(output_push_last),
       .lse_push(lse_push),
       .lse_entry(lse_entry)
@@ -561,7 +545,7 @@ module bza_wb
       .push_valid(output_push),
       .push_data(output_push_data),
       .push_addr(output_push_addr),
-      .push_slot(output_push_slot),
+      .push_owner(output_push_owner),
       .push_last(output_push_last),
       .burst_valid(output_burst_valid),
       .burst(output_burst),
@@ -587,15 +571,15 @@ module bza_wb
       .lse_space(lse_space),
       .lse_push(lse_push),
       .lse_entry(lse_entry),
-      .slot_killed(slot_killed),
+      .owner_killed({entry_stopped, slot_killed}),
       .drop_valid(drop_valid),
-      .drop_slot(drop_slot),
+      .drop_owner(drop_owner),
       .drop_len(drop_len),
       .ack_valid(ack_valid),
-      .ack_slot(ack_slot),
+      .ack_owner(ack_owner),
       .ack_len(ack_len),
       .error_valid(write_error),
-      .error_slot(write_error_slot),
+      .error_owner(write_error_owner),
       .error_addr(write_error_addr),
       .error_busy(error_held),
       .axi(result_wr)

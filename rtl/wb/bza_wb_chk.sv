@@ -43,7 +43,11 @@ module bza_wb_chk
     input logic conv_busy,
     input logic comb_start,
     input logic comb_busy,
-    input logic [$clog2(COMB_MAX_BEATS+1)-1:0] comb_pending
+    input logic [$clog2(COMB_MAX_BEATS+1)-1:0] comb_pending,
+    input logic comb_retire,
+    input logic header_last_partial,
+    input logic [JOB_W-1:0] header_job,
+    input logic [JOB_W-1:0] set_job
 );
 
   // nothing is offered or accepted in reset
@@ -130,6 +134,26 @@ module bza_wb_chk
   ))'(COMB_MAX_BEATS))
   else $error("wb scratch reads above the budget");
 
+  // a combine retirement never overtakes an error report of the unit
+  logic comb_retire_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      comb_retire_q <= 1'b0;
+    end else begin
+      comb_retire_q <= comb_retire;
+    end
+  end
+
+  a_comb_retire_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_retire_q |-> !err_valid)
+  else $error("wb combine retirement sent beside an error report");
+
+  // M* is taken from the maxima of the job whose last partial is written
+  a_set_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) header_last_partial |-> set_job == header_job)
+  else $error("wb M* written from the maxima of another job");
+
   // pending beats never go negative
   a_ack_pending :
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid |->
@@ -175,15 +199,19 @@ bind bza_wb bza_wb_chk u_chk (
     .drain_start(drain_start),
     .drain_entry_job(entries[drain_slot].job),
     .occupancy(occupancy),
-    .ack_valid(ack_valid),
-    .ack_pending(slot_pending[ack_slot]),
+    .ack_valid(ack_valid && ack_owner < OWNER_W'(SLOTS)),
+    .ack_pending(slot_pending[SLOT_W'(ack_owner)]),
     .ack_len(ack_len),
-    .drop_valid(drop_valid),
-    .drop_pending(slot_pending[drop_slot]),
+    .drop_valid(drop_valid && drop_owner < OWNER_W'(SLOTS)),
+    .drop_pending(slot_pending[SLOT_W'(drop_owner)]),
     .drop_len(drop_len),
     .conv_start(drain_start),
     .conv_busy(conv_busy),
     .comb_start(comb_start),
-    .comb_busy(comb_busy),
-    .comb_pending(u_comb.pending_beats)
+    .comb_busy(u_comb.busy),
+    .comb_pending(u_comb.pending_beats),
+    .comb_retire(comb_retire),
+    .header_last_partial(conv_valid && conv_scratch && conv_last_partial && conv_meta.quarter == '0),
+    .header_job(entries[SLOT_W'(conv_meta.owner)].job),
+    .set_job(set_job)
 );

@@ -4,23 +4,8 @@ module bza_wb_comb
 (
     input logic clk,
     input logic rst_n,
-    input logic start,
-    input logic [JOB_W-1:0] start_job,
-    input logic [QTOK_W-1:0] start_qtok,
-    input logic [PART_CNT_W-1:0] start_count,
-    input logic [ADDR_W-1:0] start_scratch,
-    input logic [ADDR_W-1:0] start_out_ptr,
-    input logic [SLOT_W-1:0] start_slot,
-    input logic killed,
-    output logic busy,
-    output logic done,
-    output logic [ROW_W-1:0] max_row,
-    input logic max_valid,
-    input logic signed [REF_MAX_W-1:0] max_value,
+    bza_comb_if.combiner comb,
     bza_rd_if.requester rd,
-    output logic error_valid,
-    output logic [ADDR_W-1:0] error_addr,
-    input logic error_stall,
     output logic out_valid,
     output quarter_t out_meta,
     output fp64_t out_sum,
@@ -34,8 +19,8 @@ module bza_wb_comb
   localparam int unsigned UNIT_W = $clog2(UNIT_BEATS + 1);
   localparam int unsigned GROUP_W = $clog2(COMB_GROUPS);
   localparam int unsigned ADDER_LATENCY = 5;
-  localparam int unsigned ROW_OFFSET = SCRATCH_ROW_BYTES;
-  localparam int unsigned PART_OFFSET = SCRATCH_PART_BYTES;
+  localparam int unsigned BURST_W = $clog2(MAX_BURST_BEATS + 1);
+  localparam int unsigned ADDR_SLOTS = 4;
 
   typedef enum logic [1:0] {
     PH_IDLE,
@@ -45,86 +30,109 @@ module bza_wb_comb
   } phase_e;
 
   phase_e phase;
+  logic busy;
+  logic start;
+  logic killed;
+  logic done;
+  logic [COMB_ENTRY_W-1:0] entry;
   logic [QTOK_W-1:0] qtok;
   logic [PART_CNT_W-1:0] count;
   logic [ADDR_W-1:0] out_ptr;
-  logic [SLOT_W-1:0] slot;
   logic [ROW_W-1:0] last_row;
+  logic [STRIDE_W-1:0] row_beats;
+  logic [ADDR_W-1:0] row_bytes;
+  logic [ADDR_W-1:0] header_offset;
 
+  assign busy = phase != PH_IDLE;
+  assign comb.start_ready = rst_n && !busy;
+  assign start = comb.start_valid && comb.start_ready;
+  assign killed = comb.stop[entry];
+  assign comb.end_valid = done;
+  assign comb.end_entry = entry;
+
+  // a row's records are contiguous, 17 beats each, and its M* sits in the last one
   always_ff @(posedge clk) begin
     if (start) begin
-      qtok <= start_qtok;
-      count <= start_count;
-      out_ptr <= start_out_ptr;
-      slot <= start_slot;
-      last_row <= ROW_W'(GROUP_HEADS * start_qtok - 1);
+      entry <= comb.start_entry;
+      qtok <= comb.start_qtok;
+      count <= comb.start_count;
+      out_ptr <= comb.start_out;
+      last_row <= ROW_W'(GROUP_HEADS * comb.start_qtok - 1);
+      row_beats <= record_beats(comb.start_count);
+      row_bytes <= ADDR_W'(record_beats(comb.start_count)) << 6;
+      header_offset <= (ADDR_W'(record_beats(comb.start_count)) << 6) - ADDR_W'(SCRATCH_ROW_BYTES);
     end
   end
 
-  assign busy = phase != PH_IDLE;
-
-  // request generator, one unit per row and partition
+  // request generator: the row's M* beat, then its records in bursts of up to 32 beats
   // A kill stops the generator for good. The kill is lifted once the job has ended, and a
   // generator left active would then issue the rest of the old job's reads.
   logic gen_active;
+  logic gen_header;
   logic [ROW_W-1:0] gen_row;
-  logic [PART_CNT_W-1:0] gen_part;
   logic [ADDR_W-1:0] gen_row_base;
-  logic [ADDR_W-1:0] gen_unit;
   logic [ADDR_W-1:0] gen_addr;
-  logic [UNIT_W-1:0] gen_left;
+  logic [STRIDE_W-1:0] gen_left;
   logic [BUDGET_W-1:0] pending_beats;
   logic [REQS_W-1:0] pending_reqs;
   logic [6:0] to_boundary;
-  logic [UNIT_W-1:0] gen_beats;
+  logic [BURST_W-1:0] gen_beats;
+  logic [ADDR_W-1:0] gen_req_addr;
   logic gen_load;
-  logic gen_unit_end;
   logic gen_row_end;
   logic consume;
   logic consume_last;
 
   assign to_boundary = 7'd64 - 7'(gen_addr[11:6]);
-  assign gen_beats = 7'(gen_left) <= to_boundary ? gen_left : UNIT_W'(to_boundary);
+
+  always_comb begin
+    gen_beats = BURST_W'(MAX_BURST_BEATS);
+    if (gen_left < STRIDE_W'(gen_beats)) begin
+      gen_beats = BURST_W'(gen_left);
+    end
+    if (to_boundary < 7'(gen_beats)) begin
+      gen_beats = BURST_W'(to_boundary);
+    end
+    if (gen_header) begin
+      gen_beats = BURST_W'(1);
+    end
+  end
+
+  assign gen_req_addr = gen_header ? gen_row_base + header_offset : gen_addr;
   assign gen_load = gen_active && !killed && (!rd.req_valid || rd.req_ready) &&
       pending_reqs < REQS_W'(COMB_MAX_REQS) &&
       (BUDGET_W + 1)'(pending_beats) + (BUDGET_W + 1)'(gen_beats) <= (BUDGET_W + 1)'(COMB_MAX_BEATS);
-  assign gen_unit_end = gen_beats == gen_left;
-  assign gen_row_end = gen_part == count - 1'b1;
+  assign gen_row_end = !gen_header && STRIDE_W'(gen_beats) == gen_left;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gen_active <= 1'b0;
     end else if (start) begin
       gen_active <= 1'b1;
-    end else if (killed || (gen_load && gen_unit_end && gen_row_end && gen_row == last_row)) begin
+    end else if (killed || (gen_load && gen_row_end && gen_row == last_row)) begin
       gen_active <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (start) begin
+      gen_header <= 1'b1;
       gen_row <= '0;
-      gen_part <= '0;
-      gen_row_base <= start_scratch;
-      gen_unit <= start_scratch;
-      gen_addr <= start_scratch;
-      gen_left <= UNIT_W'(UNIT_BEATS);
+      gen_row_base <= comb.start_scratch;
+      gen_addr <= comb.start_scratch;
+      gen_left <= record_beats(comb.start_count);
     end else if (gen_load) begin
-      if (!gen_unit_end) begin
-        gen_addr <= gen_addr + ADDR_W'({gen_beats, 6'd0});
-        gen_left <= gen_left - gen_beats;
+      if (gen_header) begin
+        gen_header <= 1'b0;
       end else if (!gen_row_end) begin
-        gen_part <= gen_part + 1'b1;
-        gen_unit <= gen_unit + ADDR_W'(PART_OFFSET);
-        gen_addr <= gen_unit + ADDR_W'(PART_OFFSET);
-        gen_left <= UNIT_W'(UNIT_BEATS);
+        gen_addr <= gen_addr + ADDR_W'({gen_beats, 6'd0});
+        gen_left <= gen_left - STRIDE_W'(gen_beats);
       end else begin
-        gen_part <= '0;
+        gen_header <= 1'b1;
         gen_row <= gen_row + 1'b1;
-        gen_row_base <= gen_row_base + ADDR_W'(ROW_OFFSET);
-        gen_unit <= gen_row_base + ADDR_W'(ROW_OFFSET);
-        gen_addr <= gen_row_base + ADDR_W'(ROW_OFFSET);
-        gen_left <= UNIT_W'(UNIT_BEATS);
+        gen_row_base <= gen_row_base + row_bytes;
+        gen_addr <= gen_row_base + row_bytes;
+        gen_left <= row_beats;
       end
     end
   end
@@ -143,22 +151,23 @@ module bza_wb_comb
 
   always_ff @(posedge clk) begin
     if (gen_load) begin
-      rd.req_addr <= gen_addr;
+      rd.req_addr <= gen_req_addr;
       rd.req_beats_m1 <= 5'(gen_beats - 1'b1);
     end
     if (start) begin
-      rd.req_job <= start_job;
+      rd.req_job <= comb.start_job;
     end
   end
 
+  // scratch belongs to its job, so the write tracker need not check these reads
   assign rd.req_valid  = rst_n && req_valid;
   assign rd.req_narrow = 1'b0;
-  assign rd.req_check  = 1'b1;
+  assign rd.req_check  = 1'b0;
 
   // addresses of requests in flight, for error reports
-  logic [ADDR_W-1:0] req_addr_q[COMB_MAX_REQS];
-  logic [$clog2(COMB_MAX_REQS)-1:0] req_wr;
-  logic [$clog2(COMB_MAX_REQS)-1:0] req_rd;
+  logic [ADDR_W-1:0] req_addr_q[ADDR_SLOTS];
+  logic [$clog2(ADDR_SLOTS)-1:0] req_wr;
+  logic [$clog2(ADDR_SLOTS)-1:0] req_rd;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -180,28 +189,67 @@ module bza_wb_comb
 
   always_ff @(posedge clk) begin
     if (gen_load) begin
-      req_addr_q[req_wr] <= gen_addr;
+      req_addr_q[req_wr] <= gen_req_addr;
     end
   end
 
-  // responses
+  // responses, the first beat of every row being its M* beat
   logic [UNIT_W-1:0] beat;
   logic [PART_CNT_W-1:0] part;
   logic [ROW_W-1:0] row;
+  logic mstar_next;
   logic row_merged;
   logic flush;
+  logic error_beat;
+  logic record_beat;
 
-  assign rd.rsp_ready = rst_n && phase == PH_MERGE && !(rd.rsp_err && error_stall);
+  // errors of a stopped job are not reported, its beats are only counted
+  assign error_beat = rd.rsp_valid && rd.rsp_err && phase == PH_MERGE && !killed;
+  assign rd.rsp_ready = rst_n && phase == PH_MERGE && (!error_beat || comb.error_ready);
   assign consume = rd.rsp_valid && rd.rsp_ready;
   assign consume_last = consume && rd.rsp_last;
-  assign error_valid = consume && rd.rsp_err;
-  assign error_addr = req_addr_q[req_rd];
-  assign max_row = row;
+  assign record_beat = consume && !mstar_next;
+  assign comb.error_valid = error_beat;
+  assign comb.error_entry = entry;
+  assign comb.error_addr = req_addr_q[req_rd];
 
   // a killed job drops its outstanding beats and then emits its remaining rows unmerged
   assign flush = killed && pending_beats == '0 && !rd.req_valid;
-  assign row_merged = (consume && beat == UNIT_W'(UNIT_BEATS - 1) && part == count - 1'b1) ||
+  assign row_merged = (record_beat && beat == UNIT_W'(UNIT_BEATS - 1) && part == count - 1'b1) ||
       (phase == PH_MERGE && flush);
+
+  // M* of the row, an integer held exactly in fp64, so its low fraction bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  fp64_t mstar_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FP64_EXP_W-1:0] mstar_exp;
+  logic [REF_MAX_W:0] mstar_abs;
+  logic signed [REF_MAX_W-1:0] max_value;
+  logic max_valid;
+
+  assign mstar_word = rd.rsp_data[2*FP64_W+:FP64_W];
+  assign mstar_exp  = mstar_word[62:52];
+
+  always_comb begin
+    if (mstar_exp < FP64_EXP_W'(FP64_BIAS)) begin
+      mstar_abs = '0;
+    end else if (mstar_exp > FP64_EXP_W'(FP64_BIAS + REF_MAX_W)) begin
+      mstar_abs = '1;
+    end else begin
+      mstar_abs = {1'b1, mstar_word[51-:REF_MAX_W]} >> (FP64_EXP_W'(FP64_BIAS + REF_MAX_W) - mstar_exp);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (consume && mstar_next) begin
+      max_value <= REF_MAX_W'(mstar_word[63] ? -$signed(
+          {1'b0, mstar_abs}
+      ) : $signed(
+          {1'b0, mstar_abs}
+      ));
+      max_valid <= mstar_exp != '1;
+    end
+  end
 
   // header decode and skip rule
   logic c0_valid;
@@ -213,12 +261,12 @@ module bza_wb_comb
     if (!rst_n) begin
       c0_valid <= 1'b0;
     end else begin
-      c0_valid <= consume && !killed;
+      c0_valid <= record_beat && !killed;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (consume) begin
+    if (record_beat) begin
       c0_header <= beat == '0;
       c0_group  <= GROUP_W'(beat - 1'b1);
       c0_data   <= rd.rsp_data;
@@ -494,8 +542,12 @@ module bza_wb_comb
       part <= '0;
       row <= '0;
       quarter <= '0;
+      mstar_next <= 1'b1;
     end else begin
       if (consume) begin
+        mstar_next <= 1'b0;
+      end
+      if (record_beat) begin
         if (beat == UNIT_W'(UNIT_BEATS - 1)) begin
           beat <= '0;
           part <= part == count - 1'b1 ? '0 : part + 1'b1;
@@ -507,9 +559,10 @@ module bza_wb_comb
         quarter <= quarter + 1'b1;
       end
       if (row_clear) begin
-        row  <= row + 1'b1;
+        row <= row + 1'b1;
         beat <= '0;
         part <= '0;
+        mstar_next <= 1'b1;
       end
     end
   end
@@ -520,7 +573,7 @@ module bza_wb_comb
   assign out_valid = phase == PH_PRESENT;
   assign out_sum = merge_sum_set ? merge_sum : '0;
   assign out_meta = '{
-          slot: slot,
+          owner: entry_owner(entry),
           combined: 1'b1,
           row: row,
           quarter: quarter,

@@ -12,6 +12,7 @@ module bza_wb_conv
     input logic start_first,
     input quarter_t start_meta,
     input logic [BEAT_ADDR_W-1:0] start_base,
+    input logic [STRIDE_W-1:0] start_stride,
     output logic busy,
     output logic done,
     output logic [DRAIN_ROW_W-1:0] rd_row,
@@ -46,10 +47,12 @@ module bza_wb_conv
 
   assign advance = !out_valid || out_take;
 
-  // reader
+  // reader, with the scratch record of the row being read
   logic active;
   logic [ROW_W-1:0] row;
   logic [QUARTER_W-1:0] quarter;
+  logic [BEAT_ADDR_W-1:0] row_base;
+  logic [STRIDE_W-1:0] stride;
   tag_t part_tag;
   tag_t issue_tag;
   logic issue_last;
@@ -59,6 +62,7 @@ module bza_wb_conv
   always_comb begin
     issue_tag = part_tag;
     issue_tag.last = issue_last;
+    issue_tag.base = row_base;
     issue_tag.quarter.row = row;
     issue_tag.quarter.quarter = quarter;
     issue_tag.quarter.last_row = row == ROW_W'(GROUP_HEADS * part_tag.quarter.qtok - 1);
@@ -78,6 +82,8 @@ module bza_wb_conv
     if (start) begin
       row <= '0;
       quarter <= '0;
+      row_base <= start_base;
+      stride <= start_stride;
       part_tag <= '{
           scratch: start_scratch,
           first: start_first,
@@ -89,6 +95,7 @@ module bza_wb_conv
       quarter <= quarter + 1'b1;
       if (quarter == '1) begin
         row <= row + 1'b1;
+        row_base <= row_base + BEAT_ADDR_W'(stride);
       end
     end
   end
@@ -106,17 +113,17 @@ module bza_wb_conv
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      sel_tag <= issue_tag;
+      sel_tag  <= issue_tag;
       held_tag <= sel_tag;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sel_valid <= 1'b0;
+      sel_valid  <= 1'b0;
       held_valid <= 1'b0;
     end else if (advance) begin
-      sel_valid <= active;
+      sel_valid  <= active;
       held_valid <= sel_valid;
     end
   end
@@ -173,32 +180,10 @@ module bza_wb_conv
   );
 
   // reference maximum, exact in fp64
-  logic [REF_MAX_W-1:0] max_abs;
-  // the hidden bit and the zero tail are not stored
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [63:0] max_norm;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [5:0] max_zeros;
   fp64_t max_fp;
   fp64_t max_delay[2];
 
-  assign max_abs = rd_state.ref_max[REF_MAX_W-1] ? REF_MAX_W'(-rd_state.ref_max) :
-      REF_MAX_W'(rd_state.ref_max);
-  always_comb max_norm = normalize64({max_abs, {(64 - REF_MAX_W) {1'b0}}}, max_zeros);
-
-  always_comb begin
-    if (rd_state.empty) begin
-      max_fp = FP64_NEG_INF;
-    end else if (max_abs == '0) begin
-      max_fp = '0;
-    end else begin
-      max_fp = {
-        rd_state.ref_max[REF_MAX_W-1],
-        FP64_EXP_W'(FP64_BIAS + REF_MAX_W - 1) - FP64_EXP_W'(max_zeros),
-        max_norm[62:11]
-      };
-    end
-  end
+  assign max_fp = ref_max_fp64(rd_state.ref_max, rd_state.empty);
 
   always_ff @(posedge clk) begin
     if (advance) begin

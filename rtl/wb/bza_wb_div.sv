@@ -14,7 +14,7 @@ module bza_wb_div
     output logic beat_valid,
     output logic [AXI_DATA_W-1:0] beat_data,
     output logic [BEAT_ADDR_W-1:0] beat_addr,
-    output logic [SLOT_W-1:0] beat_slot,
+    output logic [OWNER_W-1:0] beat_owner,
     output logic beat_last,
     output logic lse_push,
     output lse_entry_t lse_entry
@@ -165,7 +165,7 @@ module bza_wb_div
   assign beat_data = lane_out;
   assign beat_addr = meta[STAGES-1].out_ptr[ADDR_W-1:6] +
       BEAT_ADDR_W'({meta[STAGES-1].row, meta[STAGES-1].quarter});
-  assign beat_slot = meta[STAGES-1].slot;
+  assign beat_owner = meta[STAGES-1].owner;
   assign beat_last = meta[STAGES-1].quarter == QUARTER_W'(QUARTERS - 1);
 
   // log-sum-exp, one per row
@@ -210,7 +210,7 @@ module bza_wb_div
           words: merged,
           out_ptr: lse_meta.out_ptr,
           qtok: lse_meta.qtok,
-          slot: lse_meta.slot
+          owner: lse_meta.owner
       };
 
 endmodule

@@ -6,6 +6,10 @@ package bza_wb_pkg;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned PENDING_W = 10;
 
+  // owners of output bursts: slots first, then combine entries
+  localparam int unsigned OWNERS = SLOTS + COMB_ENTRIES;
+  localparam int unsigned OWNER_W = $clog2(OWNERS);
+
   // write queues and bursts
   localparam int unsigned BEAT_ADDR_W = ADDR_W - 6;
   localparam int unsigned BURST_LEN_W = 4;
@@ -16,15 +20,12 @@ package bza_wb_pkg;
   localparam int unsigned SCRATCH_ROW_BEATS = SCRATCH_ROW_BYTES / BEAT_BYTES;
   localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / FP64_W;
 
-  // scratch reads of the combiner
-  localparam int unsigned COMB_MAX_BEATS = 8 * SCRATCH_ROW_BEATS;
-  localparam int unsigned COMB_MAX_REQS = 8;
+  // scratch records and the reads of the combiner
+  localparam int unsigned STRIDE_W = PART_CNT_W + 5;
+  localparam int unsigned COMB_MAX_REQS = 3;
+  localparam int unsigned COMB_MAX_BEATS = COMB_MAX_REQS * MAX_BURST_BEATS;
   localparam int unsigned COMB_GROUPS = HEAD_DIM / WORDS_PER_BEAT;
   localparam int signed SKIP_LIMIT = -700;
-
-  // maxima of split jobs waiting for the combiner
-  localparam int unsigned MAX_SETS = 4;
-  localparam int unsigned MAX_SET_W = $clog2(MAX_SETS);
 
   // fp64 fields
   localparam int unsigned FP64_FRAC_W = 52;
@@ -37,7 +38,7 @@ package bza_wb_pkg;
 
   // one quarter row on its way to the output divider
   typedef struct packed {
-    logic [SLOT_W-1:0]           slot;
+    logic [OWNER_W-1:0]          owner;
     logic                        combined;
     logic [ROW_W-1:0]            row;
     logic [QUARTER_W-1:0]        quarter;
@@ -51,7 +52,7 @@ package bza_wb_pkg;
   typedef struct packed {
     logic [BEAT_ADDR_W-1:0] addr;
     logic [BURST_LEN_W-1:0] len;
-    logic [SLOT_W-1:0]      slot;
+    logic [OWNER_W-1:0]     owner;
   } burst_t;
 
   // log-sum-exp words of one job
@@ -59,7 +60,7 @@ package bza_wb_pkg;
     logic [MAX_ROWS-1:0][FP32_W-1:0] words;
     logic [ADDR_W-1:0]               out_ptr;
     logic [QTOK_W-1:0]               qtok;
-    logic [SLOT_W-1:0]               slot;
+    logic [OWNER_W-1:0]              owner;
   } lse_entry_t;
 
   function automatic logic [BURST_LEN_W-1:0] lse_beats(input logic [QTOK_W-1:0] qtok);
@@ -70,8 +71,18 @@ package bza_wb_pkg;
     return PENDING_W'(32 * qtok) + PENDING_W'(lse_beats(qtok));
   endfunction
 
+  // beats from a job's scratch address to the row-0 record of partition index, and
+  // between the records of two rows, 17 beats a record
+  function automatic logic [STRIDE_W-1:0] record_beats(input logic [PART_CNT_W-1:0] index);
+    return (STRIDE_W'(index) << 4) + STRIDE_W'(index);
+  endfunction
+
   function automatic logic [PENDING_W-1:0] scratch_beats(input logic [QTOK_W-1:0] qtok);
     return PENDING_W'(GROUP_HEADS * SCRATCH_ROW_BEATS) * PENDING_W'(qtok);
+  endfunction
+
+  function automatic logic [OWNER_W-1:0] entry_owner(input logic [COMB_ENTRY_W-1:0] entry);
+    return OWNER_W'(SLOTS) + OWNER_W'(entry);
   endfunction
 
   // shift left until the top bit is set, by halving steps
@@ -102,6 +113,29 @@ package bza_wb_pkg;
     shifted[127:64] = normalize64(shifted[127:64], low_zeros);
     zeros[5:0] = low_zeros;
     return shifted;
+  endfunction
+
+  // a reference maximum as fp64, exact, minus infinity for an empty row
+  function automatic fp64_t ref_max_fp64(input logic signed [REF_MAX_W-1:0] value,
+                                         input logic empty);
+    logic [REF_MAX_W-1:0] magnitude;
+    // the hidden bit and the zero tail are not stored
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [63:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [5:0] zeros;
+    magnitude = value[REF_MAX_W-1] ? REF_MAX_W'(-value) : REF_MAX_W'(value);
+    shifted   = normalize64({magnitude, {(64 - REF_MAX_W) {1'b0}}}, zeros);
+    if (empty) begin
+      return FP64_NEG_INF;
+    end else if (magnitude == '0) begin
+      return '0;
+    end
+    return {
+      value[REF_MAX_W-1],
+      FP64_EXP_W'(FP64_BIAS + REF_MAX_W - 1) - FP64_EXP_W'(zeros),
+      shifted[62:11]
+    };
   endfunction
 
 endpackage

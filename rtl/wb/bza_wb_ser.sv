@@ -5,24 +5,23 @@ module bza_wb_ser
     input logic clk,
     input logic rst_n,
     input logic in_valid,
-    input logic [SLOT_W-1:0] in_slot,
-    input logic [ROW_W-1:0] in_row,
+    input logic [OWNER_W-1:0] in_owner,
     input logic [QUARTER_W-1:0] in_quarter,
     input logic [BEAT_ADDR_W-1:0] in_base,
     input fp64_t in_max,
     input fp64_t in_sum,
+    input fp64_t in_job_max,
     input fp64_t in_acc[LANES_PER_BEAT],
     output logic in_take,
     input logic push_space,
     output logic push_valid,
     output logic [AXI_DATA_W-1:0] push_data,
     output logic [BEAT_ADDR_W-1:0] push_addr,
-    output logic [SLOT_W-1:0] push_slot,
+    output logic [OWNER_W-1:0] push_owner,
     output logic push_last
 );
 
   localparam int unsigned BEAT_W = 3;
-  localparam int unsigned OFFSET_BEATS_W = 10;
 
   // beat 0 is the row header, written with quarter 0 only
   logic started;
@@ -50,6 +49,7 @@ module bza_wb_ser
     if (current == '0) begin
       push_data[0+:FP64_W] = in_max;
       push_data[FP64_W+:FP64_W] = in_sum;
+      push_data[2*FP64_W+:FP64_W] = in_job_max;
     end else begin
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
         push_data[word*FP64_W+:FP64_W] = in_acc[(32'(current)-1)*WORDS_PER_BEAT+word];
@@ -57,12 +57,8 @@ module bza_wb_ser
     end
   end
 
-  // scratch_ptr + 34816 p + 1088 r + 64 k, with the partition base precomputed
-  logic [OFFSET_BEATS_W-1:0] offset;
-
-  assign offset = OFFSET_BEATS_W'(in_row) * OFFSET_BEATS_W'(SCRATCH_ROW_BEATS) +
-      OFFSET_BEATS_W'({in_quarter, 2'b00}) + OFFSET_BEATS_W'(current);
-  assign push_addr = in_base + BEAT_ADDR_W'(offset);
-  assign push_slot = in_slot;
+  // beat k of the row's record
+  assign push_addr  = in_base + BEAT_ADDR_W'({in_quarter, 2'b00}) + BEAT_ADDR_W'(current);
+  assign push_owner = in_owner;
 
 endmodule

@@ -17,15 +17,15 @@ module bza_wb_wr
     output logic lse_space,
     input logic lse_push,
     input lse_entry_t lse_entry,
-    input logic [SLOTS-1:0] slot_killed,
+    input logic [OWNERS-1:0] owner_killed,
     output logic drop_valid,
-    output logic [SLOT_W-1:0] drop_slot,
+    output logic [OWNER_W-1:0] drop_owner,
     output logic [BURST_LEN_W-1:0] drop_len,
     output logic ack_valid,
-    output logic [SLOT_W-1:0] ack_slot,
+    output logic [OWNER_W-1:0] ack_owner,
     output logic [BURST_LEN_W-1:0] ack_len,
     output logic error_valid,
-    output logic [SLOT_W-1:0] error_slot,
+    output logic [OWNER_W-1:0] error_owner,
     output logic [ADDR_W-1:0] error_addr,
     input logic error_busy,
     bza_axi_wr_if.manager axi
@@ -36,7 +36,7 @@ module bza_wb_wr
   localparam int unsigned SRC_OUTPUT = 1;
   localparam int unsigned SRC_LSE = 2;
   localparam int unsigned ORDER_DEPTH = 4;
-  localparam int unsigned OWNER_W = $clog2(OWNER_DEPTH);
+  localparam int unsigned OWNER_PTR_W = $clog2(OWNER_DEPTH);
   localparam int unsigned LSE_PTR_W = $clog2(LSE_ENTRIES);
   localparam logic [AXI_STRB_W-1:0] HALF_STRB = {
     {(AXI_STRB_W / 2) {1'b0}}, {(AXI_STRB_W / 2) {1'b1}}
@@ -52,7 +52,7 @@ module bza_wb_wr
   } order_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
+    logic [OWNER_W-1:0] owner;
     logic [BURST_LEN_W-1:0] len;
   } owner_t;
 
@@ -116,13 +116,13 @@ module bza_wb_wr
       chosen.addr = lse_q[lse_aw_ptr].out_ptr[ADDR_W-1:6] + BEAT_ADDR_W'(LSE_BEAT_OFFSET) +
           BEAT_ADDR_W'(lse_aw_beat);
       chosen.len = BURST_LEN_W'(1);
-      chosen.slot = lse_q[lse_aw_ptr].slot;
+      chosen.owner = lse_q[lse_aw_ptr].owner;
       order_in.source = 2'(SRC_LSE);
       order_in.half = lse_aw_last && lse_q[lse_aw_ptr].qtok[0];
       order_in.entry_last = lse_aw_last;
       order_in.lse_beat = lse_aw_beat;
     end
-    chosen_drop   = slot_killed[chosen.slot];
+    chosen_drop   = owner_killed[chosen.owner];
     order_in.len  = chosen.len;
     order_in.drop = chosen_drop;
   end
@@ -132,7 +132,7 @@ module bza_wb_wr
   assign lse_aw_done = issue && grant[SRC_LSE] && lse_aw_last;
 
   assign drop_valid = issue && chosen_drop;
-  assign drop_slot = chosen.slot;
+  assign drop_owner = chosen.owner;
   assign drop_len = chosen.len;
 
   always_ff @(posedge clk) begin
@@ -301,14 +301,14 @@ module bza_wb_wr
   // owners of issued bursts, in address order
   owner_t owner_q[OWNER_DEPTH];
   logic [BEAT_ADDR_W-1:0] owner_addr_q[OWNER_DEPTH];
-  logic [OWNER_W-1:0] owner_wr;
-  logic [OWNER_W-1:0] owner_rd;
-  logic [OWNER_W:0] owner_count;
+  logic [OWNER_PTR_W-1:0] owner_wr;
+  logic [OWNER_PTR_W-1:0] owner_rd;
+  logic [OWNER_PTR_W:0] owner_count;
   logic owner_push;
   logic response;
 
   assign owner_push = issue && !chosen_drop;
-  assign owner_full = owner_count == (OWNER_W + 1)'(OWNER_DEPTH);
+  assign owner_full = owner_count == (OWNER_PTR_W + 1)'(OWNER_DEPTH);
   assign axi.bready = rst_n && !(axi.bvalid && axi.bresp[1] && error_busy);
   assign response   = axi.bvalid && axi.bready;
 
@@ -324,22 +324,22 @@ module bza_wb_wr
       if (response) begin
         owner_rd <= owner_rd + 1'b1;
       end
-      owner_count <= owner_count + (OWNER_W + 1)'(owner_push) - (OWNER_W + 1)'(response);
+      owner_count <= owner_count + (OWNER_PTR_W + 1)'(owner_push) - (OWNER_PTR_W + 1)'(response);
     end
   end
 
   always_ff @(posedge clk) begin
     if (owner_push) begin
-      owner_q[owner_wr] <= '{slot: chosen.slot, len: chosen.len};
+      owner_q[owner_wr] <= '{owner: chosen.owner, len: chosen.len};
       owner_addr_q[owner_wr] <= chosen.addr;
     end
   end
 
   assign ack_valid = response;
-  assign ack_slot = owner_q[owner_rd].slot;
+  assign ack_owner = owner_q[owner_rd].owner;
   assign ack_len = owner_q[owner_rd].len;
   assign error_valid = response && axi.bresp[1];
-  assign error_slot = owner_q[owner_rd].slot;
+  assign error_owner = owner_q[owner_rd].owner;
   assign error_addr = {owner_addr_q[owner_rd], 6'd0};
 
 endmodule

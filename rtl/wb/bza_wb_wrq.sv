@@ -12,7 +12,7 @@ module bza_wb_wrq
     input logic push_valid,
     input logic [AXI_DATA_W-1:0] push_data,
     input logic [BEAT_ADDR_W-1:0] push_addr,
-    input logic [SLOT_W-1:0] push_slot,
+    input logic [OWNER_W-1:0] push_owner,
     input logic push_last,
     output logic burst_valid,
     output burst_t burst,
@@ -33,7 +33,7 @@ module bza_wb_wrq
   assign closed = '{
           addr: open ? open_addr : push_addr,
           len: open ? open_len + 1'b1 : BURST_LEN_W'(1),
-          slot: push_slot
+          owner: push_owner
       };
 
   always_ff @(posedge clk) begin

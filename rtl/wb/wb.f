@@ -10,5 +10,6 @@ rtl/wb/bza_wb_ser.sv
 rtl/wb/bza_wb_wrq.sv
 rtl/wb/bza_wb_wr.sv
 rtl/wb/bza_wb_comb.sv
+rtl/wb/bza_wb_ready.sv
 rtl/wb/bza_wb.sv
 rtl/wb/bza_wr_arb.sv
