@@ -99,7 +99,9 @@ enum bza_status {
 #define BZA_LSE_OFFSET         8192u
 #define BZA_SRC_TOKEN_BYTES    512u
 #define BZA_SCRATCH_ROW_BYTES  1088u
-#define BZA_SCRATCH_PART_BYTES 34816u
+/* scratch area of a job with parts partitions and qtok query tokens, records by row */
+#define BZA_SCRATCH_BYTES(parts, qtok) \
+  ((uint64_t)BZA_SCRATCH_ROW_BYTES * (parts) * 8u * (qtok))
 #define BZA_TABLE_INVALID      (1u << 31)
 
 struct bza_desc {

@@ -36,8 +36,13 @@ constexpr uint64_t kLseOffset = 8192;
 constexpr uint64_t kSourceTokenBytes = 512;
 constexpr uint64_t kSourceValueOffset = 256;
 constexpr uint64_t kScratchRowBytes = 1088;
+constexpr uint64_t kScratchJobMaxOffset = 16;
 constexpr uint64_t kScratchAccOffset = 64;
-constexpr uint64_t kScratchPartBytes = kMaxRows * kScratchRowBytes;
+
+// scratch records are by row: row r of partition p of a job with P partitions
+inline uint64_t scratch_record(uint64_t scratch_ptr, uint32_t parts, uint32_t part, uint32_t row) {
+  return scratch_ptr + kScratchRowBytes * (uint64_t{parts} * row + part);
+}
 
 // descriptor fields
 struct Descriptor {

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <limits>
 #include <map>
 #include <stdexcept>
 #include <string>
@@ -47,7 +48,8 @@ class JobRun {
   bool run_append();
   bool load_query();
   bool run_partition(uint32_t index, std::array<PartialRow, kMaxRows> &parts);
-  bool write_partial(uint32_t index, const std::array<PartialRow, kMaxRows> &parts);
+  bool write_partial(uint32_t index, uint32_t count, const std::array<PartialRow, kMaxRows> &parts,
+                     const std::array<double, kMaxRows> &job_max);
   bool write_outputs(const std::array<PartialRow, kMaxRows> &rows);
 
   const ReadFn &read_;
@@ -258,15 +260,19 @@ bool JobRun::run_partition(uint32_t index, std::array<PartialRow, kMaxRows> &par
   return true;
 }
 
-bool JobRun::write_partial(uint32_t index, const std::array<PartialRow, kMaxRows> &parts) {
-  std::vector<uint8_t> bytes(kScratchRowBytes * rows_, 0);
+// one record per row, and M* in the row's last record
+bool JobRun::write_partial(uint32_t index, uint32_t count, const std::array<PartialRow, kMaxRows> &parts,
+                           const std::array<double, kMaxRows> &job_max) {
   for (int r = 0; r < rows_; r++) {
-    const size_t row = kScratchRowBytes * r;
-    store_double(bytes, row, parts[r].max);
-    store_double(bytes, row + 8, parts[r].sum);
-    for (int d = 0; d < kHeadDim; d++) store_double(bytes, row + kScratchAccOffset + 8 * d, parts[r].acc[d]);
+    std::vector<uint8_t> bytes(kScratchRowBytes, 0);
+    store_double(bytes, 0, parts[r].max);
+    store_double(bytes, 8, parts[r].sum);
+    if (index + 1 == count) store_double(bytes, kScratchJobMaxOffset, job_max[r]);
+    for (int d = 0; d < kHeadDim; d++) store_double(bytes, kScratchAccOffset + 8 * d, parts[r].acc[d]);
+    const uint64_t addr = scratch_record(desc_.scratch_ptr, count, index, static_cast<uint32_t>(r));
+    if (!write_bytes(result_writes_, addr, std::move(bytes))) return false;
   }
-  return write_bytes(result_writes_, desc_.scratch_ptr + kScratchPartBytes * index, std::move(bytes));
+  return true;
 }
 
 bool JobRun::write_outputs(const std::array<PartialRow, kMaxRows> &rows) {
@@ -301,11 +307,19 @@ JobResult JobRun::run(SequenceState &seqs) {
     ok = run_partition(0, rows);
   } else if (ok) {
     std::vector<std::array<PartialRow, kMaxRows>> partials(parts);
-    for (uint32_t p = 0; ok && p < parts; p++) ok = run_partition(p, partials[p]) && write_partial(p, partials[p]);
+    std::array<double, kMaxRows> job_max;
+    job_max.fill(-std::numeric_limits<double>::infinity());
+    for (uint32_t p = 0; ok && p < parts; p++) {
+      ok = run_partition(p, partials[p]);
+      for (int r = 0; ok && r < rows_; r++) job_max[r] = std::max(job_max[r], partials[p][r].max);
+      ok = ok && write_partial(p, parts, partials[p], job_max);
+    }
 
-    std::vector<uint8_t> readback(kScratchRowBytes * rows_);
-    for (uint32_t p = 0; ok && p < parts; p++)
-      ok = read_bytes(desc_.scratch_ptr + kScratchPartBytes * p, readback.data(), readback.size());
+    // the combine reads every row's records, whose bytes are contiguous
+    std::vector<uint8_t> readback(kScratchRowBytes * parts);
+    for (int r = 0; ok && r < rows_; r++)
+      ok = read_bytes(scratch_record(desc_.scratch_ptr, parts, 0, static_cast<uint32_t>(r)), readback.data(),
+                      readback.size());
 
     std::vector<PartialRow> column(parts);
     for (int r = 0; ok && r < rows_; r++) {

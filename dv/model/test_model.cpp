@@ -763,7 +763,8 @@ void test_job_accuracy() {
     check(worst.output <= 1.0, name + " outputs within 1 ulp of long double attention");
     check(worst.lse <= 1.0, name + " log-sum-exp within 1 ulp");
     const Descriptor d = fields(desc);
-    const size_t expected_writes = shape.len > 4096 ? 2 + 2 : 2;
+    // two partitions write one record per row each
+    const size_t expected_writes = shape.len > 4096 ? 2 + 2 * 8 * size_t{shape.qtok} : 2;
     check(result.writes.size() == expected_writes && find_write(result, d.out_ptr) != nullptr &&
               find_write(result, d.out_ptr)->data.size() == 2048u * shape.qtok &&
               find_write(result, d.out_ptr + kLseOffset) != nullptr &&
@@ -817,12 +818,14 @@ void test_split() {
     const std::string name = "split at PART_LEN " + std::to_string(part_len);
     check(split.status == kOk, name + " ends OK");
     check(max_ulp_distance(outputs(scene, desc), reference) <= 1, name + " within 1 ulp of unsplit");
-    bool layout = split.writes.size() == parts + 2;
+    bool layout = split.writes.size() == 32 * parts + 2;
     for (uint32_t p = 0; p < parts; p++) {
-      const Write *partial = find_write(split, d.scratch_ptr + kScratchPartBytes * p);
-      layout = layout && partial != nullptr && partial->data.size() == 32 * kScratchRowBytes;
+      for (uint32_t r = 0; r < 32; r++) {
+        const Write *record = find_write(split, scratch_record(d.scratch_ptr, parts, p, r));
+        layout = layout && record != nullptr && record->data.size() == kScratchRowBytes;
+      }
     }
-    check(layout, name + " writes one partial per partition");
+    check(layout, name + " writes one record per partition and row");
   }
   scene.cfg.part_len = 4096;
 }
@@ -833,26 +836,41 @@ void test_empty_partition() {
   const auto desc = scene.make(JobSpec{0, 0, 4, 33, false});
   const JobResult result = scene.run(desc);
   const Descriptor d = fields(desc);
-  const Write *last = find_write(result, d.scratch_ptr + 2 * kScratchPartBytes);
-  check(result.status == kOk && last != nullptr, "L 33 at PART_LEN 16 writes the third partial");
-  if (last == nullptr) return;
+  check(result.status == kOk, "L 33 at PART_LEN 16 ends OK");
   bool empty_rows = true;
-  for (int r = 0; r < 32; r++) {
+  bool job_max = true;
+  for (uint32_t r = 0; r < 32; r++) {
+    const Write *last = find_write(result, scratch_record(d.scratch_ptr, 3, 2, r));
+    if (last == nullptr) {
+      empty_rows = false;
+      continue;
+    }
     double max;
     double sum;
-    std::memcpy(&max, last->data.data() + kScratchRowBytes * r, 8);
-    std::memcpy(&sum, last->data.data() + kScratchRowBytes * r + 8, 8);
+    double stored;
+    std::memcpy(&max, last->data.data(), 8);
+    std::memcpy(&sum, last->data.data() + 8, 8);
+    std::memcpy(&stored, last->data.data() + kScratchJobMaxOffset, 8);
     bool zeros = true;
-    for (size_t b = 16; b < kScratchRowBytes; b++) {
-      if (b >= 64 && r >= 24) break;
-      zeros = zeros && last->data[kScratchRowBytes * r + b] == 0;
+    for (size_t b = kScratchJobMaxOffset + 8; b < kScratchRowBytes; b++) {
+      if (b >= kScratchAccOffset && r >= 24) break;
+      zeros = zeros && last->data[b] == 0;
     }
     if (r < 24)
       empty_rows = empty_rows && std::isinf(max) && max < 0 && sum == 0 && !std::signbit(sum) && zeros;
     else
       empty_rows = empty_rows && max > -1e9 && sum > 0 && zeros;
+    double largest = -std::numeric_limits<double>::infinity();
+    for (uint32_t p = 0; p < 3; p++) {
+      const Write *record = find_write(result, scratch_record(d.scratch_ptr, 3, p, r));
+      double m = largest;
+      if (record != nullptr) std::memcpy(&m, record->data.data(), 8);
+      largest = std::max(largest, m);
+    }
+    job_max = job_max && stored == largest && std::isfinite(stored);
   }
   check(empty_rows, "rows whose positions are all masked are written as empty partials");
+  check(job_max, "the last record of every row holds the row's largest maximum");
 }
 
 void test_descriptor_checks() {
@@ -1013,7 +1031,7 @@ void test_bus_errors() {
     Scene scene;
     scene.cfg.part_len = 16;
     const auto desc = scene.make(JobSpec{1, 0, 1, 40, false});
-    const uint64_t partial = fields(desc).scratch_ptr + kScratchPartBytes + 8 * kScratchRowBytes - 8;
+    const uint64_t partial = scratch_record(fields(desc).scratch_ptr, 3, 1, 7) + kScratchRowBytes - 8;
     scene.errors.push_back(ErrorRange{partial, partial + 8, write});
     check(scene.run(desc).status == (write ? kWriteError : kReadError),
           write ? "bus error: partial write" : "bus error: partial read back");

@@ -147,6 +147,15 @@ module tb_wb;
     return int'((addr - REGION_BASE) / REGION_SIZE);
   endfunction
 
+  // scratch records are by row: row r of partition p at 1088 (P r + p)
+  function automatic longint unsigned record_addr(input int job, input int part, input int row);
+    return job_scratch[job] + 1088 * (longint'(job_parts[job]) * longint'(row) + longint'(part));
+  endfunction
+
+  function automatic longint unsigned scratch_bytes(input int job);
+    return 1088 * longint'(job_parts[job]) * 8 * job_qtok[job];
+  endfunction
+
   // partition records
   int part_next = 0;
   bit releasing = 1'b0;
@@ -397,9 +406,10 @@ module tb_wb;
     end
   end
 
-  // no new burst of a job some cycles after its kill bit rose
+  // no new burst or scratch request of a job some cycles after its kill bit rose
   int kill_seen[NUM_JOBS];
   bit aw_held = 1'b0;
+  bit req_held = 1'b0;
 
   always @(posedge clk) begin
     for (int job = 0; job < NUM_JOBS; job++) begin
@@ -414,6 +424,15 @@ module tb_wb;
             ));
     end
     aw_held = wr_if.awvalid && !wr_if.awready;
+    if (rst_n && scratch_if.req_valid && !req_held) begin
+      automatic int job = job_of_addr(scratch_if.req_addr);
+      check(kill_seen[job] < 0 || int'(cycle) - kill_seen[job] < 3, $sformatf(
+            "scratch read of job %0d requested %0d cycles after its kill",
+            job,
+            int'(cycle) - kill_seen[job]
+            ));
+    end
+    req_held = scratch_if.req_valid && !scratch_if.req_ready;
   end
 
   // scratch reads through the hub
@@ -438,14 +457,12 @@ module tb_wb;
         automatic int beats = int'(scratch_if.req_beats_m1) + 1;
         automatic int job = job_of_addr(addr);
         automatic bit error = covers(addr, beats, job_read_error[job]);
-        check(!scratch_if.req_narrow && scratch_if.req_check, "scratch request kind");
+        check(!scratch_if.req_narrow && !scratch_if.req_check, "scratch request kind");
         check(int'(scratch_if.req_job) == job, "scratch request job");
         check(addr[5:0] == '0 && (addr >> 12) == (addr + 64 * longint'(beats) - 1) >> 12,
               "scratch request alignment and 4 KB boundary");
-        check(
-            addr >= job_scratch[job] &&
-              addr + 64 * longint'(beats) <= job_scratch[job] + 34816 * longint'(job_parts[job]),
-            "scratch request inside the job's partials");
+        check(addr >= job_scratch[job] && addr + 64 * longint'(beats) <= job_scratch[job] +
+                  scratch_bytes(job), "scratch request inside the job's partials");
         if (error) begin
           expect_error(job, ST_READ_ERROR, addr);
         end
@@ -478,8 +495,12 @@ module tb_wb;
     end
   end
 
-  // retirements in partition order
+  // Retirements in partition order, except that the last partition of a split job retires
+  // when its combine ends, after the job's other partitions.
   int retire_next = 0;
+  int retired = 0;
+  int job_retired[NUM_JOBS];
+  bit combine_retired[NUM_JOBS];
 
   function automatic bit overlaps(input longint unsigned start, input longint unsigned size);
     foreach (open_q[index]) begin
@@ -490,28 +511,57 @@ module tb_wb;
     return 1'b0;
   endfunction
 
+  function automatic bit partial_open(input int job, input int part);
+    for (int row = 0; row < 8 * job_qtok[job]; row++) begin
+      if (overlaps(record_addr(job, part, row), 1088)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit deferred(input int index);
+    automatic int job = part_job[index];
+    return job_parts[job] > 1 && part_index[index] == job_parts[job] - 1;
+  endfunction
+
+  task automatic job_finished(input int job);
+    check(!overlaps(job_out[job], 8192 + 128), "job retired with output writes outstanding");
+    if (job_clean[job]) begin
+      automatic int errors = wb_check_job(job);
+      check(errors == 0, $sformatf("job %0d results", job));
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && retire_if.valid) begin
-      if (retire_next >= parts_total) begin
-        check(1'b0, "retirement beyond the last partition");
-      end else begin
-        automatic int job = part_job[retire_next];
-        automatic int part = part_index[retire_next];
-        automatic bit last = part == job_parts[job] - 1;
-        check(int'(retire_if.job) == job, $sformatf(
-              "retirement %0d of job %0d, expected job %0d", retire_next, retire_if.job, job));
-        if (job_parts[job] > 1) begin
-          check(!overlaps(job_scratch[job] + 34816 * longint'(part), 34816),
-                "partition retired with partial writes outstanding");
-        end
-        if (last) begin
-          check(!overlaps(job_out[job], 8192 + 128), "job retired with output writes outstanding");
-          if (job_clean[job]) begin
-            automatic int errors = wb_check_job(job);
-            check(errors == 0, $sformatf("job %0d results", job));
-          end
-        end
+      automatic int job = int'(retire_if.job);
+      while (retire_next < parts_total && deferred(retire_next)) begin
         retire_next++;
+      end
+      if (retire_next < parts_total && part_job[retire_next] == job) begin
+        automatic int part = part_index[retire_next];
+        if (job_parts[job] > 1) begin
+          check(!partial_open(job, part), "partition retired with partial writes outstanding");
+        end
+        if (job_parts[job] == 1) begin
+          job_finished(job);
+        end
+        job_retired[job]++;
+        retire_next++;
+      end else begin
+        check(job < jobs && job_parts[job] > 1 && !combine_retired[job], $sformatf(
+              "retirement of job %0d out of partition order", job));
+        check(job_retired[job] == job_parts[job] - 1, $sformatf(
+              "combine of job %0d retired before its other partitions", job));
+        check(!partial_open(job, job_parts[job] - 1),
+              "last partition retired with partial writes outstanding");
+        job_finished(job);
+        combine_retired[job] = 1'b1;
+      end
+      retired++;
+      if (retired > parts_total) begin
+        check(1'b0, "retirement beyond the last partition");
       end
     end
   end
@@ -594,10 +644,15 @@ module tb_wb;
       job_errors_seen[job] = 0;
       job_error_expected[job] = 1'b0;
     end
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      job_retired[job] = 0;
+      combine_retired[job] = 1'b0;
+    end
     part_next   = 0;
     drain_next  = 0;
     drain_wait  = 0;
     retire_next = 0;
+    retired     = 0;
     aw_q.delete();
     open_q.delete();
     resp_q.delete();
@@ -633,7 +688,7 @@ module tb_wb;
     while (cycle < RESET_AT) begin
       @(posedge clk);
     end
-    check(retire_next > 0 && retire_next < parts_total, "reset falls in mid-traffic");
+    check(retired > 0 && retired < parts_total, "reset falls in mid-traffic");
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
 
@@ -643,7 +698,7 @@ module tb_wb;
     @(posedge clk);
     releasing <= 1'b0;
     rst_n <= 1'b1;
-    while (retire_next < parts_total || add_done < ADDS) begin
+    while (retired < parts_total || add_done < ADDS) begin
       @(posedge clk);
     end
     repeat (100) @(posedge clk);
@@ -662,7 +717,8 @@ module tb_wb;
     check(first_checked, "first cycle after reset observed");
     check(add_done == ADDS, "every fp64 add checked");
     check(aw_q.size() == 0 && open_q.size() == 0 && read_q.size() == 0, "memory models drained");
-    check(!dut.u_comb.busy && !dut.u_conv.busy && dut.occupancy == '0, "unit idle at the end");
+    check(!dut.u_comb.busy && !dut.u_conv.busy && dut.occupancy == '0 && !dut.u_ready.listed,
+          "unit idle at the end");
     passed += int'(wb_checks_passed());
     $display("tb_wb: %0d jobs, %0d partitions, %0d cycles", jobs, parts_total, cycle);
     $display("tb_wb: %0d passed, %0d failed", passed, failed);

@@ -56,6 +56,11 @@ struct Job {
   std::array<std::array<uint16_t, kLanes>, kRows> out{};
   std::array<uint32_t, kRows> lse{};
   std::vector<std::array<std::array<uint64_t, 2 + kLanes>, kRows>> scratch;
+  std::array<uint64_t, kRows> job_max{};  // M*, in word +16 of each row's last record
+  // row r of partition p, records by row
+  uint64_t record(int part, int row) const {
+    return scratch_ptr + 1088 * ((uint64_t)parts.size() * row + part);
+  }
 };
 
 std::mt19937_64 rng;
@@ -304,6 +309,7 @@ void expect_job(Job& job) {
     }
     double best = -INFINITY;
     for (int part = 0; part < count; part++) best = std::max(best, max[part]);
+    job.job_max[row] = bits_of(best);
     double total = 0.0;
     std::array<double, kLanes> merged;
     merged.fill(0.0);
@@ -394,7 +400,8 @@ int wb_build(int seed, int qtok_limit) {
   build_job(index++, 2, kRandom);
   build_job(index++, 1, kRandom);
   build_job(index++, 1, kRandom);
-  // a long combine followed by short split jobs fills every set of maxima
+  build_job(index++, 3, kRandom);
+  // a long combine followed by short split jobs fills the combine queue and the ready list
   build_job(index++, 5, kRandom, 4);
   for (int job = 0; job < 5; job++) build_job(index++, 2, kRandom, 1);
   for (Job& job : jobs) expect_job(job);
@@ -402,9 +409,10 @@ int wb_build(int seed, int qtok_limit) {
   // write error on an output row
   special[0].write_error = special[0].out_ptr + 256 * (uint64_t)draw(0, 8 * special[0].qtok - 1) + 64 * draw(0, 3);
   // write error on a partial of the middle partition
-  special[1].write_error = special[1].scratch_ptr + 34816 + 1088 * (uint64_t)draw(0, 8 * special[1].qtok - 1) + 64 * draw(0, 16);
+  const int error_row = (int)draw(0, 8 * special[1].qtok - 1);
+  special[1].write_error = special[1].record(1, error_row) + 64 * draw(0, 16);
   // read error on a partial during the combine
-  special[2].read_error = special[2].scratch_ptr + 34816 * 2 + 64 * draw(0, 16);
+  special[2].read_error = special[2].record(2, 0) + 64 * draw(0, 16);
   // kill drain from the second partition on
   special[3].kill_part = 1;
   // aborts of a direct job, a split job mid-partition and a split job during its combine
@@ -414,11 +422,14 @@ int wb_build(int seed, int qtok_limit) {
   // write error on the log-sum-exp of a direct job
   special[7].write_error = special[7].out_ptr + 8192;
   // write error on the last partial, answered just before the combine would start
-  special[8].write_error = special[8].scratch_ptr + 34816 + 1088 * (uint64_t)(8 * special[8].qtok - 1) + 64 * 16;
+  special[8].write_error = special[8].record(1, 8 * special[8].qtok - 1) + 64 * 16;
   // repeated errors of one job while its report waits, and a second job close behind
   special[9].write_error = special[9].out_ptr;
   special[9].write_error_all = true;
   special[10].write_error = special[10].out_ptr;
+  // write error on an output row of a combined job
+  const int output_row = (int)draw(0, 8 * special[11].qtok - 1);
+  special[11].write_error = special[11].out_ptr + 256 * (uint64_t)output_row + 64 * draw(0, 3);
   return (int)jobs.size();
 }
 
@@ -513,15 +524,18 @@ int wb_check_job(int index) {
   }
   if (job.parts.size() > 1) {
     for (size_t part = 0; part < job.parts.size(); part++) {
-      uint64_t base = job.scratch_ptr + 34816 * part;
+      const bool last = part + 1 == job.parts.size();
       for (int row = 0; row < rows; row++) {
-        uint64_t at = base + 1088 * row;
+        uint64_t at = job.record((int)part, row);
         const auto& words = job.scratch[part][row];
         if (word_at(at, 8) == words[0]) checks_passed++;
         else report("partial maximum", row, (int)part, word_at(at, 8), words[0]);
         if (word_at(at + 8, 8) == words[1]) checks_passed++;
         else report("partial sum", row, (int)part, word_at(at + 8, 8), words[1]);
-        for (int pad = 2; pad < 8; pad++) {
+        const uint64_t job_max = last ? job.job_max[row] : 0;
+        if (word_at(at + 16, 8) == job_max) checks_passed++;
+        else report("row maximum", row, (int)part, word_at(at + 16, 8), job_max);
+        for (int pad = 3; pad < 8; pad++) {
           if (word_at(at + 8 * pad, 8) == 0) checks_passed++;
           else report("partial padding", row, pad, word_at(at + 8 * pad, 8), 0);
         }
