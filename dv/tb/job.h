@@ -16,7 +16,6 @@ constexpr uint32_t kQueryRowBytes = 256;
 constexpr uint32_t kLseOffset = 8192;
 constexpr uint32_t kSourceTokenBytes = 512;
 constexpr uint32_t kScratchRowBytes = 1088;
-constexpr uint32_t kScratchPartBytes = 34816;
 constexpr uint32_t kMaxContext = 131072;
 constexpr uint32_t kDefaultSoftmaxScale = 0x3DB504F3;
 
@@ -54,6 +53,20 @@ struct Descriptor {
   bool append() const { return (flags & 1) != 0; }
   void encode(uint8_t *bytes) const;
 };
+
+// Scratch records are by row: row r of partition p of a job with P partitions is at
+// scratch_ptr + 1088 (P r + p), and the area holds 8n rows.
+inline uint64_t scratch_bytes(uint32_t parts, int n) { return uint64_t{kScratchRowBytes} * parts * 8 * n; }
+
+inline uint64_t scratch_record(const Descriptor &desc, uint32_t parts, uint32_t part, uint32_t row) {
+  return desc.scratch_ptr + uint64_t{kScratchRowBytes} * (uint64_t{parts} * row + part);
+}
+
+// whether addr lies in a record of partition part
+inline bool in_partial(const Descriptor &desc, uint32_t parts, uint32_t part, uint64_t addr) {
+  if (addr < desc.scratch_ptr || addr >= desc.scratch_ptr + scratch_bytes(parts, desc.n())) return false;
+  return (addr - desc.scratch_ptr) / kScratchRowBytes % parts == part;
+}
 
 struct Record {
   uint16_t index = 0;

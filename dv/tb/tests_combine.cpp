@@ -19,26 +19,19 @@ class ScratchWatch : public AxiObserver {
   ScratchWatch(Bench &bench, const Descriptor &desc, uint32_t parts)
       : bench_(bench),
         lo_(desc.scratch_ptr),
-        hi_(desc.scratch_ptr + uint64_t{kScratchPartBytes} * parts),
+        hi_(desc.scratch_ptr + scratch_bytes(parts, desc.n())),
         rows_(8 * desc.n()),
         parts_(parts),
         seen_(lines(), 0) {
     bench.axi.add_observer(this);
   }
 
-  // lines of the partials that the combine reads: rows of 17 beats
+  // lines of the records that the combine reads, 17 beats a record
   uint64_t lines() const { return uint64_t{parts_} * rows_ * (kScratchRowBytes / 64); }
 
-  bool in_scratch(uint64_t addr) const {
-    if (addr < lo_ || addr >= hi_) return false;
-    return (addr - lo_) % kScratchPartBytes < uint64_t{kScratchRowBytes} * rows_;
-  }
+  bool in_scratch(uint64_t addr) const { return addr >= lo_ && addr < hi_; }
 
-  uint64_t line_index(uint64_t addr) const {
-    const uint64_t offset = addr - lo_;
-    const uint64_t part = offset / kScratchPartBytes;
-    return part * rows_ * (kScratchRowBytes / 64) + (offset % kScratchPartBytes) / 64;
-  }
+  uint64_t line_index(uint64_t addr) const { return (addr - lo_) / 64; }
 
   void on_read_address(const ReadBurst &burst) override {
     if (burst.addr >= hi_ || burst.end() <= lo_) return;
@@ -279,10 +272,9 @@ void beside_decode(uint64_t seed, uint32_t len_lo, uint32_t len_hi, uint32_t com
            alone.rate());
 }
 
-// the scratch row whose last beat fails
+// the last beat of the last record of the last row
 uint64_t last_scratch_line(const Descriptor &desc, uint32_t parts) {
-  return desc.scratch_ptr + uint64_t{kScratchPartBytes} * (parts - 1) + uint64_t{kScratchRowBytes} * (8 * desc.n()) -
-         64;
+  return scratch_record(desc, parts, parts - 1, static_cast<uint32_t>(8 * desc.n() - 1)) + kScratchRowBytes - 64;
 }
 
 }  // namespace

@@ -303,10 +303,9 @@ TB_TEST(error_last_beat_after_siblings, 0x5EED0408, 8) {
     if (beat.beat_addr == last_line) error_cycle = beat.cycle;
   TB_CHECK(error_cycle != 0, "the last beat of the final V page was not answered with SLVERR");
   for (uint32_t part = 0; part < 3; part++) {
-    const uint64_t base = desc.scratch_ptr + uint64_t{kScratchPartBytes} * part;
     bool written = false;
     for (const auto &write : bench.sb.writes)
-      if (write.addr >= base && write.addr < base + kScratchPartBytes && write.cycle < error_cycle) written = true;
+      if (in_partial(desc, 4, part, write.addr) && write.cycle < error_cycle) written = true;
     TB_CHECK(written, "partition %u wrote no partial before the error beat", part);
   }
 

@@ -75,7 +75,7 @@ uint64_t Workload::output() {
 uint64_t Workload::scratch(uint32_t len, uint32_t part_len) {
   const uint64_t addr = next_scratch_;
   const uint64_t parts = partition_count(len, part_len);
-  next_scratch_ += (parts * kScratchPartBytes + 0xFFFF) & ~uint64_t{0xFFFF};
+  next_scratch_ += (scratch_bytes(static_cast<uint32_t>(parts), 4) + 0xFFFF) & ~uint64_t{0xFFFF};
   return addr;
 }
 
