@@ -238,7 +238,7 @@ module bza_wb_comb
 
   assign out_valid = rst_n && present_full;
   assign out_meta = '{
-          slot: SLOT_W'(entry),
+          owner: entry_owner(entry),
           combined: 1'b1,
           row: out_row,
           quarter: quarter,

@@ -27,7 +27,6 @@ module bza_wb_comb_read
     output comb_order_t order_item
 );
 
-  localparam int unsigned STRIDE_W = PART_CNT_W + 5;
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned BOUNDARY_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned ROOM_W = $clog2(BOUNDARY_BEATS + 1);

@@ -13,5 +13,6 @@ rtl/wb/bza_wb_comb_read.sv
 rtl/wb/bza_wb_comb_buf.sv
 rtl/wb/bza_wb_comb_merge.sv
 rtl/wb/bza_wb_comb.sv
+rtl/wb/bza_wb_ready.sv
 rtl/wb/bza_wb.sv
 rtl/wb/bza_wr_arb.sv

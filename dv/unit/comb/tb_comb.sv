@@ -331,7 +331,7 @@ module tb_comb;
       take_enable <= 1'b0;
     end else begin
       if (out_valid && out_take) begin
-        automatic int e = int'(out_meta.slot);
+        automatic int e = int'(out_meta.owner) - SLOTS;
         automatic int job = entry_job[e];
         automatic int row = int'(out_meta.row);
         automatic int quarter = int'(out_meta.quarter);
