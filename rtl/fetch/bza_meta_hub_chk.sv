@@ -119,12 +119,12 @@ module bza_meta_hub_chk
 
     // metadata share of the port, hub and combiner together
     logic [$clog2(META_SLOTS+1)-1:0] count;
-    ar_req_t request;
+    logic [AXI_ID_W-1:0] request_id;
     logic comb_passed_q;
     logic hub_passed_q;
 
-    assign count   = meta_count_q[p];
-    assign request = comb_ar[p];
+    assign count = meta_count_q[p];
+    assign request_id = comb_ar[p].id;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -137,7 +137,9 @@ module bza_meta_hub_chk
     end
 
     a_meta_share :
-    assert property (@(posedge clk) disable iff (!rst_n) count <= META_SLOTS)
+    assert property (@(posedge clk) disable iff (!rst_n) count <= ($clog2(
+        META_SLOTS + 1
+    ))'(META_SLOTS))
     else $error("more than %0d metadata bursts on port %0d", META_SLOTS, p);
 
     a_meta_end :
@@ -161,7 +163,8 @@ module bza_meta_hub_chk
 
     a_comb_id :
     assert property (@(posedge clk) disable iff (!rst_n) comb_ar_valid[p] |->
-        request.id >= COMB_ID_BASE && request.id < COMB_ID_BASE + COMB_PORT_BURSTS)
+        request_id >= AXI_ID_W'(COMB_ID_BASE)
+        && request_id < AXI_ID_W'(COMB_ID_BASE + COMB_PORT_BURSTS))
     else $error("combiner burst on port %0d outside its IDs", p);
 
     a_comb_ready_reset :

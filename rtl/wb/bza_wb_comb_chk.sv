@@ -165,7 +165,7 @@ module bza_wb_comb_chk
     a_ar_shape :
     assert property (@(posedge clk) disable iff (!rst_n) ar_valid[p] |->
                      addr[5:0] == '0 && len < AXI_LEN_W'(MAX_BURST_BEATS) &&
-                     {1'b0, addr[11:0]} + ({6'd0, len} + 13'd1) * 13'd64 <= 13'(BOUNDARY_BYTES))
+                     14'(addr[11:0]) + (14'(len) + 14'd1) * 14'd64 <= 14'(BOUNDARY_BYTES))
     else $error("combiner burst on port %0d misaligned, too long or across 4 KB", p);
 
     // an address leaves only for a region reserved to it, and a beat lands only in one
@@ -189,7 +189,7 @@ module bza_wb_comb_chk
       assign count = received[p][r];
 
       a_region_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) count <= MAX_BURST_BEATS)
+      assert property (@(posedge clk) disable iff (!rst_n) count <= COMB_COUNT_W'(MAX_BURST_BEATS))
       else $error("region %0d of port %0d holds more than a burst", r, p);
 
       a_region_idle :
