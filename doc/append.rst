@@ -37,7 +37,7 @@ Job flow
        reservation.
    * - tail scale
      - For a first page that the job did not open, the scale-pair read (narrow,
-       ``req_check`` set) through requester 6, also after the reservation. This
+       ``req_check`` set) through requester 5, also after the reservation. This
        stage has its own queue, so a read that waits delays no source read.
    * - quantize
      - Page scales and reciprocals, then the 8n source beats through 32 E4M3

@@ -241,12 +241,12 @@ walker and the query loader.
      - append path
      - block-table entries of the appended positions, and source tokens
    * - 5
-     - partition combiner
-     - scratch partials
-   * - 6
      - append path
      - scale pairs of pages that the job appends into but did not open (narrow,
        checked)
+
+The partition combiner reads scratch partials on an address path of its own to
+every read port (see Partition combine), not through the hub.
 
 Writes
 ------
@@ -372,7 +372,7 @@ L - 1 and the source tokens through requester 4, which is never checked. From th
 entries it reserves one tracker range per K page and per V page that it writes,
 and the scale pair of the page that it opens, if any, one range per handshake on
 ``bza_rsv_if``. It then reports ``append_reserved``. A token that falls in a page
-that the job did not open needs that page's scale pair, read through requester 6
+that the job did not open needs that page's scale pair, read through requester 5
 with ``req_check`` set, so the read waits for an older job's scale write. The
 append path writes K lines, V lines and the scale pair through
 ``WRITER_APPEND``, checks every write on the tracker's write check port before its address

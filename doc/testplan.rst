@@ -181,6 +181,21 @@ These top-level tests of the CI list check rules that cross units.
        append of its sequence fails on a write: DEPENDENCY, not committed, nothing
        of it written
 
+The combiner also has a testbench of its own (``dv/unit/comb``), because its read
+order, region reuse and merge arithmetic are reached only slowly from the top level.
+It starts 24 jobs on the four entries of ``bza_comb_if``, 23 of 2 to 9 partitions and
+one of 120 partitions of 32 rows. Four port models answer with a latency of 50 to
+167 cycles, take an address in 80% of cycles and return a beat in 90%, with the beats
+of different IDs interleaved (``+whole`` returns whole bursts). The records hold
+empty rows, partials more than 700 below M* and subnormal words. Three jobs are
+stopped at random cycles and two get a read error, one of them on the last beat of
+the last row. Every quarter of the other jobs is compared bit for bit with FP64 sums
+that the testbench computes in ``real`` arithmetic, and every entry must present all
+its rows and end once. The testbench prints the read rate of the 120-partition job.
+The fetch testbench drives the combiner's address path on every port beside the
+hub's requesters in its random traffic scenario and checks the data of every
+combiner beat.
+
 Soak runs
 ---------
 
