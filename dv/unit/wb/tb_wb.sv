@@ -410,6 +410,15 @@ module tb_wb;
   int kill_seen[NUM_JOBS];
   bit aw_held = 1'b0;
   bit ar_held[NUM_PORTS] = '{default: 1'b0};
+  logic [NUM_PORTS-1:0] scratch_ar_valid;
+  logic [NUM_PORTS-1:0] scratch_ar_ready;
+  logic [ADDR_W-1:0] scratch_ar_addr[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_scratch_ar
+    assign scratch_ar_valid[p] = scratch_if[p].ar_valid;
+    assign scratch_ar_ready[p] = scratch_if[p].ar_ready;
+    assign scratch_ar_addr[p]  = scratch_if[p].ar_addr;
+  end
 
   always @(posedge clk) begin
     for (int job = 0; job < NUM_JOBS; job++) begin
@@ -425,15 +434,15 @@ module tb_wb;
     end
     aw_held = wr_if.awvalid && !wr_if.awready;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (rst_n && scratch_if[p].ar_valid && !ar_held[p]) begin
-        automatic int job = job_of_addr(scratch_if[p].ar_addr);
+      if (rst_n && scratch_ar_valid[p] && !ar_held[p]) begin
+        automatic int job = job_of_addr(scratch_ar_addr[p]);
         check(kill_seen[job] < 0 || int'(cycle) - kill_seen[job] < 3, $sformatf(
               "scratch read of job %0d queued %0d cycles after its kill",
               job,
               int'(cycle) - kill_seen[job]
               ));
       end
-      ar_held[p] = scratch_if[p].ar_valid && !scratch_if[p].ar_ready;
+      ar_held[p] = scratch_ar_valid[p] && !scratch_ar_ready[p];
     end
   end
 
@@ -764,8 +773,7 @@ module tb_wb;
   always @(posedge clk) begin
     if (!rst_n) begin
       check(
-          !part_if.ready && !drain_if.free && !scratch_if[0].ar_valid && !scratch_if[1].ar_valid &&
-            !scratch_if[2].ar_valid && !scratch_if[3].ar_valid &&
+          !part_if.ready && !drain_if.free && scratch_ar_valid == '0 &&
             !wr_if.awvalid && !wr_if.wvalid && !wr_if.bready && !retire_if.valid && !err_if.valid,
           "handshake active in reset");
     end
