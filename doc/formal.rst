@@ -32,7 +32,7 @@ Write tracker
 
 The proof top (``bza_tracker_proof``) connects the tracker's interfaces to free
 inputs. The tracker is built at its shipped size, with ``TRACK_ENTRIES`` (16)
-entries and ``NUM_READ_CHECKS`` (8) read check ports. Addresses keep their full 64
+entries and ``NUM_READ_CHECKS`` (7) read check ports. Addresses keep their full 64
 bits and job numbers their 6 bits.
 
 The checker builds its own occupied set from the reservation, free and release
@@ -52,7 +52,7 @@ and all 256 ordered pairs.
 The holds are compared with the read and write rules applied to the tracker's own
 registers. Because ``a_occupied``, ``a_contents`` and ``a_age`` prove that these
 registers match the reservations for every entry and pair, the holds match the
-rules applied to the reservations. Each of the eight read check ports has its own
+rules applied to the reservations. Each of the seven read check ports has its own
 assertion, and no argument about identical ports is needed. The occupied set of
 the checker drops the entries of a released job by comparing the tracker's job
 registers, which ``a_contents`` ties to the reservations.
@@ -303,10 +303,10 @@ Results
      - ``kind`` and ``cover``
      - ``pdr``
    * - ``tracker``
-     - 16 entries, 8 read checks
+     - 16 entries, 7 read checks
      - 2
-     - proved, 13 s
-     - proved, 777 s
+     - proved, 28 s
+     - proved, 777 s, with 8 read checks, not rerun
    * - ``reorder``
      - 8 slots
      - 12
@@ -315,8 +315,8 @@ Results
    * - ``tracker_progress``
      - 16 entries, bound up to 1,023 cycles (63 for ``pdr``)
      - 2
-     - proved, 8 s; cover reached at step 21, 18 s
-     - proved, 75 s
+     - proved, 23 s; cover reached at step 21, 32 s
+     - proved, 75 s, with 8 read checks, not rerun
    * - ``reorder_progress``
      - 8 slots, bound up to 1,023 cycles (63 for ``pdr``)
      - 12

@@ -70,11 +70,12 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 107 of 110 pass; `append_overlap_five_jobs`, `combine_read_rate` and `combine_beside_decode_short` fail as known issues | all | `make test` |
-| unit testbenches | 10 of 10 pass | all | `make unit` |
+| top-level tests, CI list, before the combiner was rebuilt | 107 of 110 pass; `append_overlap_five_jobs`, `combine_read_rate` and `combine_beside_decode_short` fail as known issues | all | `make test` |
+| the 18 combine, split, numerics and hazard tests of the CI list, with the rebuilt combiner; the rest of the list not rerun | 17 pass, `numerics_positive` fails (see Known issues) | all | `make test` (part of its list) |
+| unit testbenches | 11; `comb`, `fetch`, `wb` and `tracker` pass with the rebuilt combiner, the other 7 not rerun since (10 of 10 passed before) | all | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines), last run before the append slots were freed early | 29 lines decided, all passing; seed 16 on the ROWS=32 build failed in the run before that | all | `make soak` (part of its list) |
-| formal proofs: write tracker (16 entries, 8 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
-| the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved | proved | `make formal-pdr` |
+| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached; the tracker proofs rerun with 7 read checks | proved | `make formal` |
+| the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
@@ -88,7 +89,9 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build, before the append slots were freed early | 0.345 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | the same with whole-burst returns, before the append slots were freed early | 0.327 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
-| combine read rate, one job of 120 partitions of 32 rows, no other job | 0.613 beats per cycle | 1.5 | `combine_read_rate` in `make test` |
+| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.747 beats per cycle with interleaved returns; whole-burst returns not run at the top level | 1.5 | `combine_read_rate` in `make test` |
+| the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
+| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 1.111 beats per cycle, batch at 0.316 tokens per cycle, 47 batch records during the combine | progress | `combine_beside_decode_short` in `make test` |
 | decode batch beside a job of 120 partitions and 32 rows that combines | not measured | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
@@ -234,25 +237,16 @@ before.
 
 ## Known issues
 
-- The partition combine is slow, and a long combine holds back every other job. One
-  job of 120 partitions of 32 rows reads its 65,280 scratch beats at 0.61 beats per
-  cycle against the 1.5 that the specification asks for (`combine_read_rate`). A
-  batch of 64 decode jobs submitted as such a combine starts completes no job in the
-  108,837 cycles of the combine (`combine_beside_decode_short`), because the
-  write-back unit retires partitions in order and its 8 partition slots fill behind
-  the combining job. `soak_random` seed 16 on the ROWS=32 build (`make soak`) fails
-  for the same reason: its test stops on the ring limit during a 120-partition combine,
-  not on a hang. One redesign of the write-back unit was tried and not kept: it gave
-  the combine two combiners and a 12-burst window, and retired a split job's last
-  partition from a combine set, so other jobs retired during a combine. It reached
-  0.83 beats per cycle, but `numerics_zero_mean` hung when the drain of a split job
-  waited for a set that frees only after its job's output writes, while the combines
-  that would free it read behind a held R channel. A combine reads through one
-  metadata requester, which the hub serves at one beat per cycle, and merges one beat
-  per cycle, so the 1.5 needs a second response path and a two-beat merge, and the
-  window must leave response regions for the walker, the query loader and the append
-  path (`doc/design_review.rst`, DR20 and DR21). The long-combine comparison
-  `combine_beside_decode` (`make perf`) has not been run.
+- `numerics_positive` fails since the combiner was rebuilt. Its outputs are unchanged
+  (max 0.50 ulp, split against unsplit 0 ulp), but the harness finds the R channel of
+  port 3 and then of port 0 held (`rready` low) for its limit of 256 cycles, at cycles
+  37,925 and 46,781. The cause has not been traced. A likely chain is that the
+  combiner's metadata bursts, which take turns with the hub's on every port, and its
+  beats on the R channels slow the scale-pair, Q and KV reads of the jobs computing
+  beside it, so that the token merge reaches the old rows of a reused reorder slot
+  later. The test passed with the one-beat combiner. `combine_beside_decode`
+  (`make perf`) and `soak_random` seed 16 (`make soak`) have not been run with the new
+  combiner.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
   cycle against 0.90 (0.829 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
