@@ -16,11 +16,6 @@ module bza_wb_chk
     input logic b_valid,
     input logic b_ready,
     input logic [AXI_ID_W-1:0] b_id,
-    input logic req_valid,
-    input logic req_ready,
-    input logic [ADDR_W-1:0] req_addr,
-    input logic [4:0] req_beats_m1,
-    input logic rsp_ready,
     input logic err_valid,
     input logic err_ready,
     input logic [JOB_W-1:0] err_job,
@@ -42,14 +37,16 @@ module bza_wb_chk
     input logic conv_start,
     input logic conv_busy,
     input logic comb_start,
-    input logic comb_busy,
-    input logic [$clog2(COMB_MAX_BEATS+1)-1:0] comb_pending
+    input logic comb_start_stopped,
+    input logic comb_retire,
+    input logic header_last_partial,
+    input logic [JOB_W-1:0] header_job,
+    input logic [JOB_W-1:0] set_job
 );
 
   // nothing is offered or accepted in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid && !b_ready && !req_valid &&
-                   !rsp_ready && !err_valid && !part_ready && !drain_free && !retire_valid)
+  assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid && !b_ready && !err_valid && !part_ready && !drain_free && !retire_valid)
   else $error("wb handshake active in reset");
 
   // handshakes hold until accepted
@@ -71,15 +68,6 @@ module bza_wb_chk
       w_last
   ))
   else $error("wb write data changed before wready");
-
-  a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=>
-                   req_valid && $stable(
-      req_addr
-  ) && $stable(
-      req_beats_m1
-  ))
-  else $error("wb scratch request changed before req_ready");
 
   a_err_stable :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=>
@@ -111,24 +99,30 @@ module bza_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) conv_start |-> !conv_busy)
   else $error("wb drain read started while busy");
 
-  a_comb_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) comb_start |-> !comb_busy)
-  else $error("wb combine started while busy");
+  // an entry whose job is stopped is never started
+  a_comb_start_live :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_start |-> !comb_start_stopped)
+  else $error("wb combine started for a stopped job");
 
-  // a combine leaves no scratch read behind for the next one
-  a_comb_start_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) comb_start |-> comb_pending == '0)
-  else $error("wb combine started with scratch beats of another combine in flight");
+  // a combine retirement never overtakes an error report of the unit
+  logic comb_retire_q;
 
-  a_comb_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !comb_busy |-> !req_valid)
-  else $error("wb scratch read requested with no combine running");
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      comb_retire_q <= 1'b0;
+    end else begin
+      comb_retire_q <= comb_retire;
+    end
+  end
 
-  a_comb_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) comb_pending <= ($clog2(
-      COMB_MAX_BEATS + 1
-  ))'(COMB_MAX_BEATS))
-  else $error("wb scratch reads above the budget");
+  a_comb_retire_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_retire_q |-> !err_valid)
+  else $error("wb combine retirement sent beside an error report");
+
+  // M* is taken from the maxima of the job whose last partial is written
+  a_set_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) header_last_partial |-> set_job == header_job)
+  else $error("wb M* written from the maxima of another job");
 
   // pending beats never go negative
   a_ack_pending :
@@ -158,11 +152,6 @@ bind bza_wb bza_wb_chk u_chk (
     .b_valid(result_wr.bvalid),
     .b_ready(result_wr.bready),
     .b_id(result_wr.bid),
-    .req_valid(scratch_rd.req_valid),
-    .req_ready(scratch_rd.req_ready),
-    .req_addr(scratch_rd.req_addr),
-    .req_beats_m1(scratch_rd.req_beats_m1),
-    .rsp_ready(scratch_rd.rsp_ready),
     .err_valid(err.valid),
     .err_ready(err.ready),
     .err_job(err.job),
@@ -175,15 +164,18 @@ bind bza_wb bza_wb_chk u_chk (
     .drain_start(drain_start),
     .drain_entry_job(entries[drain_slot].job),
     .occupancy(occupancy),
-    .ack_valid(ack_valid),
-    .ack_pending(slot_pending[ack_slot]),
+    .ack_valid(ack_valid && ack_owner < OWNER_W'(SLOTS)),
+    .ack_pending(slot_pending[SLOT_W'(ack_owner)]),
     .ack_len(ack_len),
-    .drop_valid(drop_valid),
-    .drop_pending(slot_pending[drop_slot]),
+    .drop_valid(drop_valid && drop_owner < OWNER_W'(SLOTS)),
+    .drop_pending(slot_pending[SLOT_W'(drop_owner)]),
     .drop_len(drop_len),
     .conv_start(drain_start),
     .conv_busy(conv_busy),
     .comb_start(comb_start),
-    .comb_busy(comb_busy),
-    .comb_pending(u_comb.pending_beats)
+    .comb_start_stopped(comb.stop[comb.start_entry]),
+    .comb_retire(comb_retire),
+    .header_last_partial(conv_valid && conv_scratch && conv_last_partial && conv_meta.quarter == '0),
+    .header_job(entries[SLOT_W'(conv_meta.owner)].job),
+    .set_job(set_job)
 );

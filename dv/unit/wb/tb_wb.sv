@@ -101,7 +101,7 @@ module tb_wb;
 
   bza_part_if part_if ();
   bza_drain_if #(.ROWS(ROWS)) drain_if ();
-  bza_rd_if scratch_if ();
+  bza_comb_rd_if scratch_if[NUM_PORTS] ();
   bza_axi_wr_if wr_if ();
   bza_retire_if retire_if ();
   bza_err_if err_if ();
@@ -114,7 +114,7 @@ module tb_wb;
       .rst_n(rst_n),
       .part(part_if),
       .drain(drain_if),
-      .scratch_rd(scratch_if),
+      .comb_rd(scratch_if),
       .result_wr(wr_if),
       .retire(retire_if),
       .err(err_if),
@@ -145,6 +145,15 @@ module tb_wb;
 
   function automatic int job_of_addr(input longint unsigned addr);
     return int'((addr - REGION_BASE) / REGION_SIZE);
+  endfunction
+
+  // scratch records are by row: row r of partition p at 1088 (P r + p)
+  function automatic longint unsigned record_addr(input int job, input int part, input int row);
+    return job_scratch[job] + 1088 * (longint'(job_parts[job]) * longint'(row) + longint'(part));
+  endfunction
+
+  function automatic longint unsigned scratch_bytes(input int job);
+    return 1088 * longint'(job_parts[job]) * 8 * job_qtok[job];
   endfunction
 
   // partition records
@@ -397,9 +406,19 @@ module tb_wb;
     end
   end
 
-  // no new burst of a job some cycles after its kill bit rose
+  // no new burst or scratch request of a job some cycles after its kill bit rose
   int kill_seen[NUM_JOBS];
   bit aw_held = 1'b0;
+  bit ar_held[NUM_PORTS] = '{default: 1'b0};
+  logic [NUM_PORTS-1:0] scratch_ar_valid;
+  logic [NUM_PORTS-1:0] scratch_ar_ready;
+  logic [ADDR_W-1:0] scratch_ar_addr[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_scratch_ar
+    assign scratch_ar_valid[p] = scratch_if[p].ar_valid;
+    assign scratch_ar_ready[p] = scratch_if[p].ar_ready;
+    assign scratch_ar_addr[p]  = scratch_if[p].ar_addr;
+  end
 
   always @(posedge clk) begin
     for (int job = 0; job < NUM_JOBS; job++) begin
@@ -414,72 +433,110 @@ module tb_wb;
             ));
     end
     aw_held = wr_if.awvalid && !wr_if.awready;
-  end
-
-  // scratch reads through the hub
-  typedef struct {
-    longint unsigned addr;
-    int beats;
-    bit error;
-    int unsigned due;
-  } read_t;
-  read_t read_q[$];
-  int unsigned r_beat = 0;
-  bit rsp_ready_now;
-  bit rsp_due;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scratch_if.req_ready <= 1'b0;
-      scratch_if.rsp_valid <= 1'b0;
-    end else begin
-      if (scratch_if.req_valid && scratch_if.req_ready) begin
-        automatic longint unsigned addr = scratch_if.req_addr;
-        automatic int beats = int'(scratch_if.req_beats_m1) + 1;
-        automatic int job = job_of_addr(addr);
-        automatic bit error = covers(addr, beats, job_read_error[job]);
-        check(!scratch_if.req_narrow && scratch_if.req_check, "scratch request kind");
-        check(int'(scratch_if.req_job) == job, "scratch request job");
-        check(addr[5:0] == '0 && (addr >> 12) == (addr + 64 * longint'(beats) - 1) >> 12,
-              "scratch request alignment and 4 KB boundary");
-        check(
-            addr >= job_scratch[job] &&
-              addr + 64 * longint'(beats) <= job_scratch[job] + 34816 * longint'(job_parts[job]),
-            "scratch request inside the job's partials");
-        if (error) begin
-          expect_error(job, ST_READ_ERROR, addr);
-        end
-        if (job_abort_read[job] >= 0 && kill_at[job] < 0) begin
-          kill_at[job] = cycle + job_abort_read[job];
-        end
-        read_q.push_back('{addr: addr, beats: beats, error: error,
-                         due: cycle + 10 + $urandom_range(80)});
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && scratch_ar_valid[p] && !ar_held[p]) begin
+        automatic int job = job_of_addr(scratch_ar_addr[p]);
+        check(kill_seen[job] < 0 || int'(cycle) - kill_seen[job] < 3, $sformatf(
+              "scratch read of job %0d queued %0d cycles after its kill",
+              job,
+              int'(cycle) - kill_seen[job]
+              ));
       end
-      if (scratch_if.rsp_valid && scratch_if.rsp_ready) begin
-        scratch_if.rsp_valid <= 1'b0;
-        if (r_beat == read_q[0].beats - 1) begin
-          void'(read_q.pop_front());
-          r_beat = 0;
-        end else begin
-          r_beat++;
-        end
-      end
-      rsp_ready_now = !scratch_if.rsp_valid || scratch_if.rsp_ready;
-      rsp_due = read_q.size() != 0 && read_q[0].due <= cycle;
-      if (rsp_ready_now && rsp_due && often(4)) begin
-        automatic bit [AXI_DATA_W-1:0] data;
-        wb_mem_read(read_q[0].addr + 64 * longint'(r_beat), data);
-        scratch_if.rsp_valid <= 1'b1;
-        scratch_if.rsp_data  <= data;
-        scratch_if.rsp_last  <= r_beat == read_q[0].beats - 1;
-        scratch_if.rsp_err   <= read_q[0].error;
-      end
-      scratch_if.req_ready <= often(3);
+      ar_held[p] = scratch_ar_valid[p] && !scratch_ar_ready[p];
     end
   end
 
+  // scratch reads of the combiner, answered on every port after a random latency with the
+  // beats of different IDs interleaved
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    int beat;
+    int id;
+    bit error;
+    int unsigned due;
+  } read_t;
+  read_t read_q[NUM_PORTS][$];
+  logic [NUM_PORTS-1:0] scratch_beat;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_scratch
+    assign scratch_beat[p] = scratch_if[p].beat_valid;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        scratch_if[p].ar_ready   <= 1'b0;
+        scratch_if[p].beat_valid <= 1'b0;
+      end else begin
+        scratch_if[p].beat_valid <= 1'b0;
+        if (scratch_if[p].ar_valid && scratch_if[p].ar_ready) begin
+          automatic longint unsigned addr = scratch_if[p].ar_addr;
+          automatic int beats = int'(scratch_if[p].ar_len) + 1;
+          automatic int id = int'(scratch_if[p].ar_id);
+          automatic int job = job_of_addr(addr);
+          automatic bit error = covers(addr, beats, job_read_error[job]);
+          check(
+              id >= COMB_ID_BASE && id < COMB_ID_BASE + COMB_PORT_BURSTS &&
+                    read_q[p].size() < COMB_PORT_BURSTS,
+              "scratch read ID and count");
+          foreach (read_q[p][index]) begin
+            check(read_q[p][index].id != id, "scratch read ID reused while outstanding");
+          end
+          check(
+              beats <= 32 && addr[5:0] == '0 &&
+                    (addr >> 12) == (addr + 64 * longint'(beats) - 1) >> 12,
+              "scratch request length, alignment and 4 KB boundary");
+          check(
+              addr >= job_scratch[job] &&
+                addr + 64 * longint'(beats) <= job_scratch[job] + 34816 * longint'(job_parts[job]),
+              "scratch request inside the job's partials");
+          if (error) begin
+            expect_error(job, ST_READ_ERROR, addr);
+          end
+          if (job_abort_read[job] >= 0 && kill_at[job] < 0) begin
+            kill_at[job] = cycle + job_abort_read[job];
+          end
+          read_q[p].push_back('{addr: addr, beats: beats, beat: 0, id: id, error: error,
+                              due: cycle + 10 + $urandom_range(80)});
+        end
+        if (read_q[p].size() != 0 && often(4)) begin
+          automatic int pick = -1;
+          foreach (read_q[p][index]) begin
+            if (read_q[p][index].due <= cycle && (pick < 0 || often(1))) begin
+              pick = index;
+            end
+          end
+          if (pick >= 0) begin
+            automatic bit [AXI_DATA_W-1:0] data;
+            wb_mem_read(read_q[p][pick].addr + 64 * longint'(read_q[p][pick].beat), data);
+            scratch_if[p].beat_valid <= 1'b1;
+            scratch_if[p].beat_id <= AXI_ID_W'(read_q[p][pick].id);
+            scratch_if[p].beat_data <= data;
+            scratch_if[p].beat_err <= read_q[p][pick].error;
+            scratch_if[p].beat_last <= read_q[p][pick].beat == read_q[p][pick].beats - 1;
+            read_q[p][pick].beat++;
+            if (read_q[p][pick].beat == read_q[p][pick].beats) begin
+              read_q[p].delete(pick);
+            end
+          end
+        end
+        scratch_if[p].ar_ready <= often(3);
+      end
+    end
+  end
+
+  function automatic int reads_open();
+    automatic int open = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      open += read_q[p].size();
+    end
+    return open;
+  endfunction
+
   // retirements in partition order
   int retire_next = 0;
+  int retired = 0;
+  int job_retired[NUM_JOBS];
+  bit combine_retired[NUM_JOBS];
 
   function automatic bit overlaps(input longint unsigned start, input longint unsigned size);
     foreach (open_q[index]) begin
@@ -490,28 +547,59 @@ module tb_wb;
     return 1'b0;
   endfunction
 
+  function automatic bit partial_open(input int job, input int part);
+    for (int row = 0; row < 8 * job_qtok[job]; row++) begin
+      if (overlaps(record_addr(job, part, row), 1088)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit deferred(input int index);
+    automatic int job = part_job[index];
+    return job_parts[job] > 1 && part_index[index] == job_parts[job] - 1;
+  endfunction
+
+  task automatic job_finished(input int job);
+    check(!overlaps(job_out[job], 8192 + 128), "job retired with output writes outstanding");
+    if (job_clean[job]) begin
+      automatic int errors = wb_check_job(job);
+      check(errors == 0, $sformatf("job %0d results", job));
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && retire_if.valid) begin
-      if (retire_next >= parts_total) begin
-        check(1'b0, "retirement beyond the last partition");
-      end else begin
-        automatic int job = part_job[retire_next];
-        automatic int part = part_index[retire_next];
-        automatic bit last = part == job_parts[job] - 1;
-        check(int'(retire_if.job) == job, $sformatf(
-              "retirement %0d of job %0d, expected job %0d", retire_next, retire_if.job, job));
-        if (job_parts[job] > 1) begin
-          check(!overlaps(job_scratch[job] + 34816 * longint'(part), 34816),
-                "partition retired with partial writes outstanding");
-        end
-        if (last) begin
-          check(!overlaps(job_out[job], 8192 + 128), "job retired with output writes outstanding");
-          if (job_clean[job]) begin
-            automatic int errors = wb_check_job(job);
-            check(errors == 0, $sformatf("job %0d results", job));
-          end
-        end
+      automatic int job = int'(retire_if.job);
+      while (retire_next < parts_total && deferred(
+          retire_next
+      )) begin
         retire_next++;
+      end
+      if (retire_next < parts_total && part_job[retire_next] == job) begin
+        automatic int part = part_index[retire_next];
+        if (job_parts[job] > 1) begin
+          check(!partial_open(job, part), "partition retired with partial writes outstanding");
+        end
+        if (job_parts[job] == 1) begin
+          job_finished(job);
+        end
+        job_retired[job]++;
+        retire_next++;
+      end else begin
+        check(job < jobs && job_parts[job] > 1 && !combine_retired[job], $sformatf(
+              "retirement of job %0d out of partition order", job));
+        check(job_retired[job] == job_parts[job] - 1, $sformatf(
+              "combine of job %0d retired before its other partitions", job));
+        check(!partial_open(job, job_parts[job] - 1),
+              "last partition retired with partial writes outstanding");
+        job_finished(job);
+        combine_retired[job] = 1'b1;
+      end
+      retired++;
+      if (retired > parts_total) begin
+        check(1'b0, "retirement beyond the last partition");
       end
     end
   end
@@ -594,16 +682,22 @@ module tb_wb;
       job_errors_seen[job] = 0;
       job_error_expected[job] = 1'b0;
     end
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      job_retired[job] = 0;
+      combine_retired[job] = 1'b0;
+    end
     part_next   = 0;
     drain_next  = 0;
     drain_wait  = 0;
     retire_next = 0;
+    retired     = 0;
     aw_q.delete();
     open_q.delete();
     resp_q.delete();
-    read_q.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read_q[p].delete();
+    end
     w_beat = 0;
-    r_beat = 0;
   endtask
 
   // progress watchdog
@@ -614,7 +708,7 @@ module tb_wb;
 
   assign progress = (part_if.valid && part_if.ready) || drain_if.free
       || (wr_if.wvalid && wr_if.wready) || (wr_if.bvalid && wr_if.bready)
-      || (scratch_if.rsp_valid && scratch_if.rsp_ready) || retire_if.valid
+      || scratch_beat != '0 || retire_if.valid
       || (err_if.valid && err_if.ready);
 
   always @(posedge clk) begin
@@ -633,7 +727,7 @@ module tb_wb;
     while (cycle < RESET_AT) begin
       @(posedge clk);
     end
-    check(retire_next > 0 && retire_next < parts_total, "reset falls in mid-traffic");
+    check(retired > 0 && retired < parts_total, "reset falls in mid-traffic");
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
 
@@ -643,7 +737,7 @@ module tb_wb;
     @(posedge clk);
     releasing <= 1'b0;
     rst_n <= 1'b1;
-    while (retire_next < parts_total || add_done < ADDS) begin
+    while (retired < parts_total || add_done < ADDS) begin
       @(posedge clk);
     end
     repeat (100) @(posedge clk);
@@ -661,8 +755,11 @@ module tb_wb;
     end
     check(first_checked, "first cycle after reset observed");
     check(add_done == ADDS, "every fp64 add checked");
-    check(aw_q.size() == 0 && open_q.size() == 0 && read_q.size() == 0, "memory models drained");
-    check(!dut.u_comb.busy && !dut.u_conv.busy && dut.occupancy == '0, "unit idle at the end");
+    check(aw_q.size() == 0 && open_q.size() == 0 && reads_open() == 0, "memory models drained");
+    check(
+        dut.u_comb.u_read.state == dut.u_comb.u_read.RD_IDLE && !dut.u_comb.present_full &&
+              !dut.u_conv.busy && dut.occupancy == '0,
+        "unit idle at the end");
     passed += int'(wb_checks_passed());
     $display("tb_wb: %0d jobs, %0d partitions, %0d cycles", jobs, parts_total, cycle);
     $display("tb_wb: %0d passed, %0d failed", passed, failed);
@@ -676,7 +773,7 @@ module tb_wb;
   always @(posedge clk) begin
     if (!rst_n) begin
       check(
-          !part_if.ready && !drain_if.free && !scratch_if.req_valid && !scratch_if.rsp_ready &&
+          !part_if.ready && !drain_if.free && scratch_ar_valid == '0 &&
             !wr_if.awvalid && !wr_if.wvalid && !wr_if.bready && !retire_if.valid && !err_if.valid,
           "handshake active in reset");
     end
