@@ -1,5 +1,6 @@
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
 #include <cstring>
 
@@ -35,9 +36,11 @@ constexpr uint64_t kOutRowBytes = 256;
 constexpr uint64_t kLseOffset = 8192;
 constexpr uint64_t kSourceTokenBytes = 512;
 constexpr uint64_t kSourceValueOffset = 256;
-constexpr uint64_t kScratchRowBytes = 1088;
+constexpr size_t kBeatBytes = 64;
+constexpr uint64_t kScratchRecordBytes = 1088;
+constexpr uint64_t kScratchSumOffset = 8;
+constexpr uint64_t kScratchOverallMaxOffset = 16;
 constexpr uint64_t kScratchAccOffset = 64;
-constexpr uint64_t kScratchPartBytes = kMaxRows * kScratchRowBytes;
 
 // descriptor fields
 struct Descriptor {
@@ -83,6 +86,14 @@ inline Descriptor parse_descriptor(const uint8_t *desc) {
 }
 
 inline uint32_t partition_count(uint32_t len, uint32_t part_len) { return (len + part_len - 1) / part_len; }
+
+// scratch records by row, the P records of a row contiguous
+inline uint64_t scratch_record(uint32_t parts, uint32_t part, int row) {
+  return kScratchRecordBytes * (uint64_t{parts} * static_cast<uint64_t>(row) + part);
+}
+inline uint64_t scratch_bytes(int rows, uint32_t parts) {
+  return kScratchRecordBytes * static_cast<uint64_t>(rows) * parts;
+}
 
 // positive normal FP32
 inline bool scale_valid(uint32_t bits) {

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <limits>
 #include <map>
 #include <stdexcept>
 #include <string>
@@ -22,10 +23,21 @@ struct PageScales {
 void store32(std::vector<uint8_t> &bytes, size_t at, uint32_t value) { std::memcpy(bytes.data() + at, &value, 4); }
 void store_double(std::vector<uint8_t> &bytes, size_t at, double value) { std::memcpy(bytes.data() + at, &value, 8); }
 
+double load_double(const uint8_t *bytes) {
+  double value;
+  std::memcpy(&value, bytes, 8);
+  return value;
+}
+
 class JobRun {
  public:
   JobRun(const ReadFn &read, const ErrorFn &error, const Config &cfg, const Descriptor &desc)
-      : read_(read), error_(error), cfg_(cfg), desc_(desc), rows_(8 * desc.qtok) {}
+      : read_(read),
+        error_(error),
+        cfg_(cfg),
+        desc_(desc),
+        rows_(8 * desc.qtok),
+        parts_(partition_count(desc.len, cfg.part_len)) {}
 
   JobResult run(SequenceState &seqs);
 
@@ -48,6 +60,8 @@ class JobRun {
   bool load_query();
   bool run_partition(uint32_t index, std::array<PartialRow, kMaxRows> &parts);
   bool write_partial(uint32_t index, const std::array<PartialRow, kMaxRows> &parts);
+  bool read_scratch(uint64_t offset, uint8_t *dst, size_t len);
+  bool combine_rows(std::array<PartialRow, kMaxRows> &rows);
   bool write_outputs(const std::array<PartialRow, kMaxRows> &rows);
 
   const ReadFn &read_;
@@ -55,6 +69,7 @@ class JobRun {
   const Config &cfg_;
   const Descriptor &desc_;
   const int rows_;
+  const uint32_t parts_;
 
   uint8_t status_ = kOk;
   std::map<uint64_t, std::array<uint32_t, kTableLineEntries>> table_lines_;
@@ -68,6 +83,10 @@ class JobRun {
   uint32_t saturations_ = 0;
   std::vector<Write> append_writes_;
   std::vector<Write> result_writes_;
+
+  // scratch area as written, and M* of each row over the partitions so far
+  std::vector<uint8_t> scratch_;
+  std::array<double, kMaxRows> overall_max_{};
 };
 
 bool JobRun::read_bytes(uint64_t addr, uint8_t *dst, size_t len) {
@@ -259,14 +278,47 @@ bool JobRun::run_partition(uint32_t index, std::array<PartialRow, kMaxRows> &par
 }
 
 bool JobRun::write_partial(uint32_t index, const std::array<PartialRow, kMaxRows> &parts) {
-  std::vector<uint8_t> bytes(kScratchRowBytes * rows_, 0);
+  const bool last = index + 1 == parts_;
   for (int r = 0; r < rows_; r++) {
-    const size_t row = kScratchRowBytes * r;
-    store_double(bytes, row, parts[r].max);
-    store_double(bytes, row + 8, parts[r].sum);
-    for (int d = 0; d < kHeadDim; d++) store_double(bytes, row + kScratchAccOffset + 8 * d, parts[r].acc[d]);
+    overall_max_[r] = std::max(overall_max_[r], parts[r].max);
+    std::vector<uint8_t> record(kScratchRecordBytes, 0);
+    store_double(record, 0, parts[r].max);
+    store_double(record, kScratchSumOffset, parts[r].sum);
+    if (last) store_double(record, kScratchOverallMaxOffset, overall_max_[r]);
+    for (int d = 0; d < kHeadDim; d++) store_double(record, kScratchAccOffset + 8 * d, parts[r].acc[d]);
+
+    const uint64_t offset = scratch_record(parts_, index, r);
+    std::copy(record.begin(), record.end(), scratch_.begin() + static_cast<ptrdiff_t>(offset));
+    if (!write_bytes(result_writes_, desc_.scratch_ptr + offset, std::move(record))) return false;
   }
-  return write_bytes(result_writes_, desc_.scratch_ptr + kScratchPartBytes * index, std::move(bytes));
+  return true;
+}
+
+bool JobRun::read_scratch(uint64_t offset, uint8_t *dst, size_t len) {
+  if (error_(desc_.scratch_ptr + offset, len, false)) return fail(kReadError);
+  std::memcpy(dst, scratch_.data() + offset, len);
+  return true;
+}
+
+// per row, the M* beat of the last record, then the P records in address order
+bool JobRun::combine_rows(std::array<PartialRow, kMaxRows> &rows) {
+  std::array<uint8_t, kBeatBytes> first_beat{};
+  std::vector<uint8_t> records(kScratchRecordBytes * parts_);
+  std::vector<PartialRow> column(parts_);
+  for (int r = 0; r < rows_; r++) {
+    if (!read_scratch(scratch_record(parts_, parts_ - 1, r), first_beat.data(), first_beat.size())) return false;
+    if (!read_scratch(scratch_record(parts_, 0, r), records.data(), records.size())) return false;
+
+    for (uint32_t p = 0; p < parts_; p++) {
+      const uint8_t *record = records.data() + kScratchRecordBytes * p;
+      column[p].max = load_double(record);
+      column[p].sum = load_double(record + kScratchSumOffset);
+      for (int d = 0; d < kHeadDim; d++) column[p].acc[d] = load_double(record + kScratchAccOffset + 8 * d);
+    }
+    const double top = load_double(first_beat.data() + kScratchOverallMaxOffset);
+    rows[r] = combine(column.data(), static_cast<int>(parts_), top);
+  }
+  return true;
 }
 
 bool JobRun::write_outputs(const std::array<PartialRow, kMaxRows> &rows) {
@@ -284,7 +336,6 @@ bool JobRun::write_outputs(const std::array<PartialRow, kMaxRows> &rows) {
 }
 
 JobResult JobRun::run(SequenceState &seqs) {
-  const uint32_t parts = partition_count(desc_.len, cfg_.part_len);
   bool ok = true;
 
   if (seqs.append_failed[desc_.seq]) {
@@ -297,21 +348,14 @@ JobResult JobRun::run(SequenceState &seqs) {
   ok = ok && load_query();
 
   std::array<PartialRow, kMaxRows> rows{};
-  if (ok && parts == 1) {
+  if (ok && parts_ == 1) {
     ok = run_partition(0, rows);
   } else if (ok) {
-    std::vector<std::array<PartialRow, kMaxRows>> partials(parts);
-    for (uint32_t p = 0; ok && p < parts; p++) ok = run_partition(p, partials[p]) && write_partial(p, partials[p]);
-
-    std::vector<uint8_t> readback(kScratchRowBytes * rows_);
-    for (uint32_t p = 0; ok && p < parts; p++)
-      ok = read_bytes(desc_.scratch_ptr + kScratchPartBytes * p, readback.data(), readback.size());
-
-    std::vector<PartialRow> column(parts);
-    for (int r = 0; ok && r < rows_; r++) {
-      for (uint32_t p = 0; p < parts; p++) column[p] = partials[p][r];
-      rows[r] = combine(column.data(), static_cast<int>(parts));
-    }
+    scratch_.assign(scratch_bytes(rows_, parts_), 0);
+    overall_max_.fill(-std::numeric_limits<double>::infinity());
+    std::array<PartialRow, kMaxRows> partial{};
+    for (uint32_t p = 0; ok && p < parts_; p++) ok = run_partition(p, partial) && write_partial(p, partial);
+    ok = ok && combine_rows(rows);
   }
   ok = ok && write_outputs(rows);
 

@@ -282,9 +282,13 @@ PartialRow partition_result(const RowState &row) {
   return result;
 }
 
-PartialRow combine(const PartialRow *parts, int count) {
+double overall_max(const PartialRow *parts, int count) {
   double top = -std::numeric_limits<double>::infinity();
   for (int p = 0; p < count; p++) top = std::max(top, parts[p].max);
+  return top;
+}
+
+PartialRow combine(const PartialRow *parts, int count, double top) {
   require(std::isfinite(top), "every partial of a row is empty");
 
   PartialRow result;

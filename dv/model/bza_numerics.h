@@ -106,7 +106,9 @@ struct PartialRow {
 };
 
 PartialRow partition_result(const RowState &row);
-PartialRow combine(const PartialRow *parts, int count);
+// M*, the largest M of a row over its partials (minus infinity when all are empty)
+double overall_max(const PartialRow *parts, int count);
+PartialRow combine(const PartialRow *parts, int count, double top);
 
 uint16_t divide_bf16(double acc, double sum);
 uint32_t log_sum_exp(double sum, int64_t ref_max);

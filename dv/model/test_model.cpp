@@ -383,14 +383,14 @@ void test_combine() {
   parts[0].max = 10;
   parts[1].max = -std::numeric_limits<double>::infinity();
   parts[2].max = 12;
-  PartialRow result = combine(parts, 3);
+  PartialRow result = combine(parts, 3, overall_max(parts, 3));
   check(result.max == 12 && result.sum == 1.5 / 4 + 1.5 && result.acc[7] == 0.25 / 4 + 0.25,
         "combine scales by 2^(M - M*) and skips empty partials");
   parts[0].max = 12 - 701;
-  result = combine(parts, 3);
+  result = combine(parts, 3, overall_max(parts, 3));
   check(result.sum == 1.5 && result.acc[0] == 0.25, "combine skips partials more than 700 below M*");
   parts[0].max = 12 - 700;
-  result = combine(parts, 3);
+  result = combine(parts, 3, overall_max(parts, 3));
   check(result.sum == 1.5 + std::ldexp(1.5, -700), "combine keeps a partial exactly 700 below M*");
 }
 
@@ -763,7 +763,7 @@ void test_job_accuracy() {
     check(worst.output <= 1.0, name + " outputs within 1 ulp of long double attention");
     check(worst.lse <= 1.0, name + " log-sum-exp within 1 ulp");
     const Descriptor d = fields(desc);
-    const size_t expected_writes = shape.len > 4096 ? 2 + 2 : 2;
+    const size_t expected_writes = shape.len > 4096 ? 2 + 2 * 8 * shape.qtok : 2;
     check(result.writes.size() == expected_writes && find_write(result, d.out_ptr) != nullptr &&
               find_write(result, d.out_ptr)->data.size() == 2048u * shape.qtok &&
               find_write(result, d.out_ptr + kLseOffset) != nullptr &&
@@ -801,6 +801,50 @@ void test_probability_floor() {
   }
 }
 
+double word(const Write &write, uint64_t at) {
+  double value;
+  std::memcpy(&value, write.data.data() + at, 8);
+  return value;
+}
+
+// One 1088-byte record per partition and row at scratch_ptr + 1088 (P r + p), M* at +16 of
+// the row's last record, and zero in the rest of +16 to +63.
+bool scratch_layout(const JobResult &result, const Descriptor &d, uint32_t parts, std::string &why) {
+  const int rows = 8 * d.qtok;
+  size_t records = 0;
+  for (const auto &write : result.writes)
+    if (write.addr >= d.scratch_ptr && write.addr < d.scratch_ptr + scratch_bytes(rows, parts)) records++;
+  if (records != size_t{parts} * rows) {
+    why = std::to_string(records) + " scratch writes";
+    return false;
+  }
+  for (int r = 0; r < rows; r++) {
+    double top = -std::numeric_limits<double>::infinity();
+    for (uint32_t p = 0; p < parts; p++) {
+      const Write *record = find_write(result, d.scratch_ptr + scratch_record(parts, p, r));
+      const std::string where = "row " + std::to_string(r) + " partition " + std::to_string(p);
+      if (record == nullptr || record->data.size() != kScratchRecordBytes) {
+        why = where + " has no record";
+        return false;
+      }
+      top = std::max(top, word(*record, 0));
+      const uint64_t zero_from = p + 1 == parts ? kScratchOverallMaxOffset + 8 : kScratchOverallMaxOffset;
+      for (uint64_t b = zero_from; b < kScratchAccOffset; b++) {
+        if (record->data[b] != 0) {
+          why = where + " has a nonzero byte at +" + std::to_string(b);
+          return false;
+        }
+      }
+      if (p + 1 == parts && word(*record, kScratchOverallMaxOffset) != top) {
+        why = "row " + std::to_string(r) + " carries M* " + std::to_string(word(*record, kScratchOverallMaxOffset)) +
+              ", its largest M is " + std::to_string(top);
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
 void test_split() {
   Scene scene(2);
   const auto desc = scene.make(JobSpec{3, 1, 4, 300, false});
@@ -817,12 +861,10 @@ void test_split() {
     const std::string name = "split at PART_LEN " + std::to_string(part_len);
     check(split.status == kOk, name + " ends OK");
     check(max_ulp_distance(outputs(scene, desc), reference) <= 1, name + " within 1 ulp of unsplit");
-    bool layout = split.writes.size() == parts + 2;
-    for (uint32_t p = 0; p < parts; p++) {
-      const Write *partial = find_write(split, d.scratch_ptr + kScratchPartBytes * p);
-      layout = layout && partial != nullptr && partial->data.size() == 32 * kScratchRowBytes;
-    }
-    check(layout, name + " writes one partial per partition");
+    std::string why;
+    const bool layout = split.writes.size() == 32 * parts + 2 && scratch_layout(split, d, parts, why);
+    if (!layout) std::printf("  %s: %s\n", name.c_str(), why.c_str());
+    check(layout, name + " writes one record per partition and row, with M* in the last");
   }
   scene.cfg.part_len = 4096;
 }
@@ -833,26 +875,26 @@ void test_empty_partition() {
   const auto desc = scene.make(JobSpec{0, 0, 4, 33, false});
   const JobResult result = scene.run(desc);
   const Descriptor d = fields(desc);
-  const Write *last = find_write(result, d.scratch_ptr + 2 * kScratchPartBytes);
-  check(result.status == kOk && last != nullptr, "L 33 at PART_LEN 16 writes the third partial");
-  if (last == nullptr) return;
+  std::string why;
+  const bool layout = result.status == kOk && scratch_layout(result, d, 3, why);
+  if (!layout) std::printf("  L 33 at PART_LEN 16: %s\n", why.c_str());
+  check(layout, "L 33 at PART_LEN 16 writes three records per row, with M* in the last");
+  if (!layout) return;
   bool empty_rows = true;
   for (int r = 0; r < 32; r++) {
-    double max;
-    double sum;
-    std::memcpy(&max, last->data.data() + kScratchRowBytes * r, 8);
-    std::memcpy(&sum, last->data.data() + kScratchRowBytes * r + 8, 8);
+    const Write &last = *find_write(result, d.scratch_ptr + scratch_record(3, 2, r));
+    const double max = word(last, 0);
+    const double sum = word(last, kScratchSumOffset);
+    const double top = word(last, kScratchOverallMaxOffset);
     bool zeros = true;
-    for (size_t b = 16; b < kScratchRowBytes; b++) {
-      if (b >= 64 && r >= 24) break;
-      zeros = zeros && last->data[kScratchRowBytes * r + b] == 0;
-    }
+    for (size_t b = kScratchAccOffset; b < kScratchRecordBytes; b++) zeros = zeros && last.data[b] == 0;
     if (r < 24)
-      empty_rows = empty_rows && std::isinf(max) && max < 0 && sum == 0 && !std::signbit(sum) && zeros;
+      empty_rows = empty_rows && std::isinf(max) && max < 0 && sum == 0 && !std::signbit(sum) && zeros &&
+                   std::isfinite(top);
     else
-      empty_rows = empty_rows && max > -1e9 && sum > 0 && zeros;
+      empty_rows = empty_rows && max > -1e9 && sum > 0 && top >= max;
   }
-  check(empty_rows, "rows whose positions are all masked are written as empty partials");
+  check(empty_rows, "rows whose positions are all masked are written as empty records");
 }
 
 void test_descriptor_checks() {
@@ -1013,11 +1055,18 @@ void test_bus_errors() {
     Scene scene;
     scene.cfg.part_len = 16;
     const auto desc = scene.make(JobSpec{1, 0, 1, 40, false});
-    const uint64_t partial = fields(desc).scratch_ptr + kScratchPartBytes + 8 * kScratchRowBytes - 8;
+    const uint64_t partial = fields(desc).scratch_ptr + scratch_record(3, 1, 7) + kScratchRecordBytes - 8;
     scene.errors.push_back(ErrorRange{partial, partial + 8, write});
     check(scene.run(desc).status == (write ? kWriteError : kReadError),
           write ? "bus error: partial write" : "bus error: partial read back");
   }
+
+  Scene scene;
+  scene.cfg.part_len = 16;
+  const auto desc = scene.make(JobSpec{1, 0, 1, 40, false});
+  const uint64_t top = fields(desc).scratch_ptr + scratch_record(3, 2, 7) + kScratchOverallMaxOffset;
+  scene.errors.push_back(ErrorRange{top, top + 8, false});
+  check(scene.run(desc).status == kReadError, "bus error: M* read back");
 }
 
 void test_query_checks() {
