@@ -98,9 +98,17 @@ enum bza_status {
 #define BZA_OUT_ROW_BYTES      256u
 #define BZA_LSE_OFFSET         8192u
 #define BZA_SRC_TOKEN_BYTES    512u
-#define BZA_SCRATCH_ROW_BYTES  1088u
-#define BZA_SCRATCH_PART_BYTES 34816u
 #define BZA_TABLE_INVALID      (1u << 31)
+
+/* scratch records, partition p of row r of a job with P partitions at
+   scratch_ptr + BZA_SCRATCH_RECORD(P, p, r) */
+#define BZA_SCRATCH_RECORD_BYTES 1088u
+#define BZA_SCRATCH_SUM          8u
+#define BZA_SCRATCH_OVERALL_MAX  16u
+#define BZA_SCRATCH_ACC          64u
+#define BZA_SCRATCH_RECORD(parts, part, row) \
+  ((uint64_t)BZA_SCRATCH_RECORD_BYTES * ((uint64_t)(parts) * (row) + (part)))
+#define BZA_SCRATCH_BYTES(qtok, parts) ((uint64_t)BZA_SCRATCH_RECORD_BYTES * 8u * (qtok) * (parts))
 
 struct bza_desc {
   uint8_t seq;
