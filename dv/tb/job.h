@@ -15,8 +15,8 @@ constexpr uint32_t kTokenBytes = 128;
 constexpr uint32_t kQueryRowBytes = 256;
 constexpr uint32_t kLseOffset = 8192;
 constexpr uint32_t kSourceTokenBytes = 512;
-constexpr uint32_t kScratchRowBytes = 1088;
-constexpr uint32_t kScratchPartBytes = 34816;
+constexpr uint32_t kScratchRecordBytes = 1088;
+constexpr uint32_t kScratchRecordBeats = kScratchRecordBytes / 64;
 constexpr uint32_t kMaxContext = 131072;
 constexpr uint32_t kDefaultSoftmaxScale = 0x3DB504F3;
 
@@ -70,6 +70,15 @@ struct Record {
 
 inline uint32_t partition_count(uint32_t len, uint32_t part_len) {
   return (len + part_len - 1) / part_len;
+}
+
+// scratch records by row: partition p of row r at scratch_ptr + 1088 (P r + p)
+inline uint64_t scratch_bytes(int n, uint32_t parts) { return uint64_t{kScratchRecordBytes} * 8 * n * parts; }
+inline uint64_t scratch_record(const Descriptor &desc, uint32_t parts, uint32_t part, uint32_t row) {
+  return desc.scratch_ptr + uint64_t{kScratchRecordBytes} * (uint64_t{parts} * row + part);
+}
+inline uint32_t scratch_partition(const Descriptor &desc, uint32_t parts, uint64_t addr) {
+  return static_cast<uint32_t>((addr - desc.scratch_ptr) / kScratchRecordBytes % parts);
 }
 
 inline uint64_t page_addr(const Config &cfg, uint64_t page) { return cfg.pool_base + kPageBytes * page; }

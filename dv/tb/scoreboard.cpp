@@ -221,11 +221,7 @@ Job &Scoreboard::register_job(uint16_t index, const Descriptor &desc, const Conf
     add_region(desc.out_ptr, desc.out_ptr + kQueryRowBytes * rows, &job, Kind::Output);
     add_region(desc.out_ptr + kLseOffset, desc.out_ptr + kLseOffset + 4 * rows, &job, Kind::Output);
     const uint32_t parts = partition_count(len, cfg.part_len);
-    if (parts > 1)
-      for (uint32_t p = 0; p < parts; p++) {
-        const uint64_t base = desc.scratch_ptr + uint64_t{kScratchPartBytes} * p;
-        add_region(base, base + kScratchRowBytes * rows, &job, Kind::Scratch);
-      }
+    if (parts > 1) add_region(desc.scratch_ptr, desc.scratch_ptr + scratch_bytes(n, parts), &job, Kind::Scratch);
 
     const uint32_t read_len = desc.append() ? len - n : len;
     if (desc.append()) {

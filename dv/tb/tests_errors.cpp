@@ -302,11 +302,13 @@ TB_TEST(error_last_beat_after_siblings, 0x5EED0408, 8) {
   for (const auto &beat : bench.sb.read_errors)
     if (beat.beat_addr == last_line) error_cycle = beat.cycle;
   TB_CHECK(error_cycle != 0, "the last beat of the final V page was not answered with SLVERR");
+  const uint64_t scratch_end = desc.scratch_ptr + scratch_bytes(desc.n(), 4);
   for (uint32_t part = 0; part < 3; part++) {
-    const uint64_t base = desc.scratch_ptr + uint64_t{kScratchPartBytes} * part;
     bool written = false;
     for (const auto &write : bench.sb.writes)
-      if (write.addr >= base && write.addr < base + kScratchPartBytes && write.cycle < error_cycle) written = true;
+      if (write.addr >= desc.scratch_ptr && write.addr < scratch_end &&
+          scratch_partition(desc, 4, write.addr) == part && write.cycle < error_cycle)
+        written = true;
     TB_CHECK(written, "partition %u wrote no partial before the error beat", part);
   }
 

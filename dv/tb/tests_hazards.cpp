@@ -256,10 +256,11 @@ TB_TEST(hazard_split_last_beat_error, 0x5EED0B04, 8) {
   for (const auto &beat : bench.sb.read_errors)
     if (beat.beat_addr == last_line) error_cycle = beat.cycle;
   TB_CHECK(error_cycle != 0, "the last beat of the final V page was not answered with SLVERR");
+  const uint64_t scratch_end = desc.scratch_ptr + scratch_bytes(desc.n(), 3);
   for (uint32_t part = 0; part < 2; part++) {
-    const uint64_t base = desc.scratch_ptr + uint64_t{kScratchPartBytes} * part;
     const bool written = std::any_of(bench.sb.writes.begin(), bench.sb.writes.end(), [&](const Scoreboard::WriteLog &write) {
-      return write.addr >= base && write.addr < base + kScratchPartBytes && write.cycle < error_cycle;
+      return write.addr >= desc.scratch_ptr && write.addr < scratch_end && scratch_partition(desc, 3, write.addr) == part &&
+             write.cycle < error_cycle;
     });
     TB_CHECK(written, "partition %u wrote no partial before the error beat", part);
   }

@@ -396,8 +396,10 @@ TB_TEST(soak_random, 0x5EED0A01, 8) {
           if (parts < 2) {
             add_rule(bench, rng, desc.out_ptr + 64 * rng.range(0, 32 * n - 1), 64, true);
           } else {
-            const uint64_t base = desc.scratch_ptr + uint64_t{kScratchPartBytes} * rng.range(0, parts - 1);
-            add_rule(bench, rng, base + 64 * rng.range(0, kScratchRowBytes * 8 * n / 64 - 1), 64, write);
+            const auto part = static_cast<uint32_t>(rng.range(0, parts - 1));
+            const auto line = static_cast<uint32_t>(rng.range(0, kScratchRecordBeats * 8 * n - 1));
+            const uint64_t record = scratch_record(desc, parts, part, line / kScratchRecordBeats);
+            add_rule(bench, rng, record + 64 * (line % kScratchRecordBeats), 64, write);
           }
           break;
         }

@@ -72,10 +72,9 @@ uint64_t Workload::output() {
   return addr;
 }
 
-uint64_t Workload::scratch(uint32_t len, uint32_t part_len) {
+uint64_t Workload::scratch(uint32_t len, uint32_t part_len, int n) {
   const uint64_t addr = next_scratch_;
-  const uint64_t parts = partition_count(len, part_len);
-  next_scratch_ += (parts * kScratchPartBytes + 0xFFFF) & ~uint64_t{0xFFFF};
+  next_scratch_ += (scratch_bytes(n, partition_count(len, part_len)) + 0xFFFF) & ~uint64_t{0xFFFF};
   return addr;
 }
 
@@ -101,7 +100,7 @@ Descriptor Workload::job(uint8_t seq_id, uint8_t head, uint32_t len, int n, bool
   desc.table_ptr = sequence.table;
   desc.query_ptr = query(n);
   desc.out_ptr = output();
-  desc.scratch_ptr = scratch(len, part_len ? part_len : bench_.sw.cfg.part_len);
+  desc.scratch_ptr = scratch(len, part_len ? part_len : bench_.sw.cfg.part_len, n);
   desc.source_ptr = append ? source(n) : 0;
   return desc;
 }

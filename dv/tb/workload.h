@@ -44,7 +44,7 @@ class Workload {
 
   uint64_t query(int n, double magnitude = 1.0);
   uint64_t output();
-  uint64_t scratch(uint32_t len, uint32_t part_len);
+  uint64_t scratch(uint32_t len, uint32_t part_len, int n);
   uint64_t source(int n, double magnitude = 1.0);
 
   // a complete descriptor with fresh Q, output, scratch and source buffers
