@@ -151,7 +151,10 @@ These top-level tests of the CI list check rules that cross units.
      - Checks
    * - ``combine_read_rate``
      - a job of 120 partitions of 32 rows, alone, reads its scratch at 1.5 beats
-       per cycle or more, from its first to its last scratch read
+       per cycle or more, from its first to its last scratch read. Its bursts follow
+       the specified order (per row the M* beat, then the row's records in address
+       order), every beat is read once and each M* beat twice, and no port holds
+       more than 3 of its bursts
    * - ``combine_beside_decode_short``
      - a decode batch submitted as such a combine starts keeps completing jobs
    * - ``combine_error_last_row``, ``combine_abort_middle``, ``combine_reset_middle``

@@ -1,4 +1,7 @@
 #include <algorithm>
+#include <cstdio>
+#include <string>
+#include <tuple>
 
 #include "tests.h"
 
@@ -19,26 +22,19 @@ class ScratchWatch : public AxiObserver {
   ScratchWatch(Bench &bench, const Descriptor &desc, uint32_t parts)
       : bench_(bench),
         lo_(desc.scratch_ptr),
-        hi_(desc.scratch_ptr + uint64_t{kScratchPartBytes} * parts),
+        hi_(desc.scratch_ptr + scratch_bytes(desc.n(), parts)),
+        row_bytes_(uint64_t{kScratchRecordBytes} * parts),
         rows_(8 * desc.n()),
-        parts_(parts),
-        seen_(lines(), 0) {
+        seen_(lines(), 0),
+        rows_read_(rows_) {
     bench.axi.add_observer(this);
   }
 
-  // lines of the partials that the combine reads: rows of 17 beats
-  uint64_t lines() const { return uint64_t{parts_} * rows_ * (kScratchRowBytes / 64); }
+  // every beat of the scratch area, and the M* beat of each row read once more
+  uint64_t lines() const { return (hi_ - lo_) / 64; }
+  uint64_t beats_due() const { return lines() + rows_; }
 
-  bool in_scratch(uint64_t addr) const {
-    if (addr < lo_ || addr >= hi_) return false;
-    return (addr - lo_) % kScratchPartBytes < uint64_t{kScratchRowBytes} * rows_;
-  }
-
-  uint64_t line_index(uint64_t addr) const {
-    const uint64_t offset = addr - lo_;
-    const uint64_t part = offset / kScratchPartBytes;
-    return part * rows_ * (kScratchRowBytes / 64) + (offset % kScratchPartBytes) / 64;
-  }
+  bool in_scratch(uint64_t addr) const { return addr >= lo_ && addr < hi_; }
 
   void on_read_address(const ReadBurst &burst) override {
     if (burst.addr >= hi_ || burst.end() <= lo_) return;
@@ -47,7 +43,14 @@ class ScratchWatch : public AxiObserver {
       kv_beats_at_first = kv_beats;
     }
     bursts++;
-    if (burst.id < 8) kv_id_bursts++;
+    if (burst.id < 8) {
+      kv_id_bursts++;
+      return;
+    }
+    most_outstanding = std::max(most_outstanding, ++outstanding_[burst.port]);
+    if (bench_.cycle() != issue_cycle_) settle();
+    issue_cycle_ = bench_.cycle();
+    issued_.push_back(burst);
   }
 
   void on_read_beat(const ReadBurst &burst, int beat, uint8_t) override {
@@ -55,13 +58,14 @@ class ScratchWatch : public AxiObserver {
       kv_beats++;
       return;
     }
+    if (beat == burst.len && burst.addr < hi_ && burst.end() > lo_) outstanding_[burst.port]--;
     const uint64_t addr = burst.beat_addr(beat);
     if (!in_scratch(addr)) return;
     beats++;
     port_beats[burst.port]++;
     last_beat = bench_.cycle();
     kv_beats_at_last = kv_beats;
-    uint8_t &count = seen_[line_index(addr)];
+    uint8_t &count = seen_[(addr - lo_) / 64];
     if (count++ == 0) distinct++;
   }
 
@@ -69,12 +73,26 @@ class ScratchWatch : public AxiObserver {
     if (burst.addr < hi_ && burst.end() > lo_) last_write_response = bench_.cycle();
   }
 
+  // Bursts of one cycle on several ports are taken in read order, because the order of
+  // their callbacks is the order of the ports.
+  void settle() {
+    std::sort(issued_.begin(), issued_.end(), [&](const ReadBurst &a, const ReadBurst &b) {
+      const auto key = [&](const ReadBurst &burst) {
+        const uint64_t row = (burst.addr - lo_) / row_bytes_;
+        return std::make_tuple(row, header_read(burst) ? 0 : 1, burst.addr);
+      };
+      return key(a) < key(b);
+    });
+    for (const ReadBurst &burst : issued_) check_order(burst);
+    issued_.clear();
+  }
+
+  bool running() const { return first_read != 0 && distinct < lines(); }
+
   double rate() const {
     return last_beat > first_read ? static_cast<double>(distinct) / static_cast<double>(last_beat - first_read + 1)
                                   : 0.0;
   }
-
-  bool running() const { return first_read != 0 && distinct < lines(); }
 
   uint64_t first_read = 0;
   uint64_t last_beat = 0;
@@ -87,14 +105,69 @@ class ScratchWatch : public AxiObserver {
   uint64_t kv_beats_at_first = 0;
   uint64_t kv_beats_at_last = 0;
   std::array<uint64_t, kReadPorts> port_beats{};
+  int most_outstanding = 0;
+  uint64_t order_faults = 0;
+  std::string first_order_fault;
 
  private:
+  // what has been issued of a row: its M* beat, and its records up to an address
+  struct RowRead {
+    bool header = false;
+    uint64_t next = 0;
+  };
+
+  uint64_t header_addr(uint64_t row) const { return lo_ + row_bytes_ * (row + 1) - kScratchRecordBytes; }
+
+  bool header_read(const ReadBurst &burst) const {
+    const uint64_t row = (burst.addr - lo_) / row_bytes_;
+    return row < rows_ && !rows_read_[row].header && burst.len == 0 && burst.addr == header_addr(row);
+  }
+
+  void order_fault(const ReadBurst &burst, const char *what) {
+    if (order_faults++ == 0) {
+      char text[160];
+      std::snprintf(text, sizeof text, "rd%d burst [0x%" PRIx64 ", 0x%" PRIx64 ") in cycle %llu: %s", burst.port,
+                    burst.addr, burst.end(), static_cast<unsigned long long>(issue_cycle_), what);
+      first_order_fault = text;
+    }
+  }
+
+  // rows in order, each its M* beat and then its 17P beats in address order
+  void check_order(const ReadBurst &burst) {
+    const uint64_t row = (burst.addr - lo_) / row_bytes_;
+    const uint64_t row_lo = lo_ + row_bytes_ * row;
+    if (burst.addr < lo_ || burst.end() > hi_) return order_fault(burst, "outside the scratch area");
+    if (burst.len + 1 > 32) return order_fault(burst, "longer than 32 beats");
+    if (burst.addr / 4096 != (burst.end() - 1) / 4096) return order_fault(burst, "crosses a 4 KB boundary");
+    if (burst.end() > row_lo + row_bytes_) return order_fault(burst, "spans two rows");
+    if (row != current_row_ && !(row == current_row_ + 1 && rows_read_[current_row_].next == row_lo))
+      return order_fault(burst, "not the next read of the current row or the start of the next row");
+    current_row_ = row;
+
+    RowRead &read = rows_read_[row];
+    if (header_read(burst)) {
+      read.header = true;
+      read.next = row_lo;
+    } else if (!read.header) {
+      order_fault(burst, "reads records of a row before its M* beat");
+    } else if (burst.addr != read.next) {
+      order_fault(burst, "does not continue the records of its row in address order");
+    } else {
+      read.next = burst.end();
+    }
+  }
+
   Bench &bench_;
   uint64_t lo_;
   uint64_t hi_;
+  uint64_t row_bytes_;
   uint32_t rows_;
-  uint32_t parts_;
   std::vector<uint8_t> seen_;
+  std::vector<RowRead> rows_read_;
+  std::array<int, kReadPorts> outstanding_{};
+  uint64_t issue_cycle_ = 0;
+  std::vector<ReadBurst> issued_;
+  uint64_t current_row_ = 0;
 };
 
 void report_scratch(const ScratchWatch &watch) {
@@ -279,10 +352,9 @@ void beside_decode(uint64_t seed, uint32_t len_lo, uint32_t len_hi, uint32_t com
            alone.rate());
 }
 
-// the scratch row whose last beat fails
+// the last beat of the last row's last record
 uint64_t last_scratch_line(const Descriptor &desc, uint32_t parts) {
-  return desc.scratch_ptr + uint64_t{kScratchPartBytes} * (parts - 1) + uint64_t{kScratchRowBytes} * (8 * desc.n()) -
-         64;
+  return desc.scratch_ptr + scratch_bytes(desc.n(), parts) - 64;
 }
 
 }  // namespace
@@ -297,8 +369,15 @@ TB_TEST(combine_read_rate, 0x5EED0C01, 32) {
   bench.sw.wait_done(2'000'000);
 
   report_scratch(watch);
+  watch.settle();
   TB_CHECK(watch.distinct == watch.lines(), "the combine read %llu of %llu scratch lines",
            static_cast<unsigned long long>(watch.distinct), static_cast<unsigned long long>(watch.lines()));
+  TB_CHECK(watch.beats == watch.beats_due(), "the combine read %llu scratch beats, %llu with one M* beat per row",
+           static_cast<unsigned long long>(watch.beats), static_cast<unsigned long long>(watch.beats_due()));
+  TB_CHECK(watch.order_faults == 0, "%llu scratch bursts out of the combine's read order, first %s",
+           static_cast<unsigned long long>(watch.order_faults), watch.first_order_fault.c_str());
+  TB_CHECK(watch.most_outstanding <= 3, "the combine had %d scratch bursts outstanding on one port, at most 3 allowed",
+           watch.most_outstanding);
   TB_CHECK(watch.kv_id_bursts == 0, "%llu scratch bursts carry KV IDs",
            static_cast<unsigned long long>(watch.kv_id_bursts));
   TB_CHECK(watch.last_write_response < watch.first_read,
