@@ -247,7 +247,7 @@ struct JobSpan : AxiObserver {
         query(desc.query_ptr),
         out(desc.out_ptr),
         scratch(desc.scratch_ptr),
-        scratch_end(desc.scratch_ptr + uint64_t{kScratchPartBytes} * partition_count(desc.len, kAheadPartLen)) {}
+        scratch_end(desc.scratch_ptr + scratch_bytes(desc.n(), partition_count(desc.len, kAheadPartLen))) {}
 
   void on_read_address(const ReadBurst &burst) override {
     if (first_access == 0 && burst.addr < query + 8 * kQueryRowBytes && burst.end() > query)

@@ -31,7 +31,7 @@ class SplitWatch : public AxiObserver {
         desc_(desc),
         rows_(8 * desc.n()),
         parts_(partition_count(desc.len, part_len)),
-        lines_(uint64_t{parts_} * rows_ * (kScratchRowBytes / 64)) {
+        lines_(uint64_t{parts_} * rows_ * (kScratchRecordBeats)) {
     const Sequence &sequence = env.work.seq(desc.seq);
     for (uint32_t pos = 0; pos < desc.len; pos += kPageTokens) {
       const uint64_t k_page = env.work.token_addr(sequence, desc.kv_head, pos, false) & ~uint64_t{kPageBytes - 1};
@@ -42,8 +42,7 @@ class SplitWatch : public AxiObserver {
   }
 
   bool in_scratch(uint64_t addr) const {
-    if (addr < desc_.scratch_ptr || addr >= desc_.scratch_ptr + uint64_t{kScratchPartBytes} * parts_) return false;
-    return (addr - desc_.scratch_ptr) % kScratchPartBytes < uint64_t{kScratchRowBytes} * rows_;
+    return addr >= desc_.scratch_ptr && addr < desc_.scratch_ptr + scratch_bytes(desc_.n(), parts_);
   }
 
   bool in_output(uint64_t addr) const {
@@ -170,7 +169,7 @@ TB_TEST(combine_sibling_write_error, 0x5EED0E01, 8) {
     const uint32_t len = 32 * test.parts;
     env.work.sequence(test.seq, len + 60);
     const Descriptor failing = env.work.job(test.seq, 0, len, 1, false);
-    const uint64_t line = failing.scratch_ptr + uint64_t{kScratchPartBytes} * test.failing + 3 * kScratchRowBytes;
+    const uint64_t line = scratch_record(failing, test.parts, test.failing, 3);
     ErrorRule rule;
     rule.lo = line;
     rule.hi = line + 64;
@@ -422,7 +421,7 @@ TB_TEST(combine_queue_full, 0x5EED0E03, 8) {
   std::set<uint16_t> unsplit_index;
   for (int j = 0; j < 24; j++) {
     const uint64_t parts = partition_count(split[j].len, 32);
-    const uint64_t scratch_end = split[j].scratch_ptr + kScratchPartBytes * parts;
+    const uint64_t scratch_end = split[j].scratch_ptr + scratch_bytes(split[j].n(), static_cast<uint32_t>(parts));
     bench.axi.latency_rules.push_back(LatencyRule{split[j].scratch_ptr, scratch_end, kScratchDelay, Transfers::kReads});
     watches.push_back(std::make_unique<SplitWatch>(bench, env, split[j], 32));
     bench.sw.submit(split[j], expect_ok());
