@@ -357,11 +357,10 @@ uint64_t last_scratch_line(const Descriptor &desc, uint32_t parts) {
   return desc.scratch_ptr + scratch_bytes(desc.n(), parts) - 64;
 }
 
-}  // namespace
-
-TB_TEST(combine_read_rate, 0x5EED0C01, 32) {
+void read_rate(uint64_t seed, ReturnPolicy policy) {
   Env env(seed);
   Bench &bench = env.bench;
+  bench.axi.config.policy = policy;
   env.start();
   const CombineJob job = combine_job(env, 1);
   ScratchWatch watch(bench, job.desc, job.parts);
@@ -384,10 +383,17 @@ TB_TEST(combine_read_rate, 0x5EED0C01, 32) {
            "first scratch read in cycle %llu, before the last partial write response in cycle %llu",
            static_cast<unsigned long long>(watch.first_read),
            static_cast<unsigned long long>(watch.last_write_response));
+  TB_INFO("return policy %s", policy_name(bench.axi.policy()));
   TB_CHECK(watch.rate() >= 1.5, "combine of %u partitions of %d rows reads %.3f beats per cycle, at least 1.5 required",
            kCombineParts, 8 * kCombineTokens, watch.rate());
   env.finish();
 }
+
+}  // namespace
+
+TB_TEST(combine_read_rate, 0x5EED0C01, 32) { read_rate(seed, ReturnPolicy::kInterleaved); }
+
+TB_TEST(combine_read_rate_whole, 0x5EED0C07, 32) { read_rate(seed, ReturnPolicy::kWholeBurst); }
 
 // a batch of short contexts from the start of the combine on: no batch job waits for it
 TB_TEST(combine_beside_decode_short, 0x5EED0C02, 32) {
