@@ -240,11 +240,13 @@ before.
 - `numerics_positive` fails since the combiner was rebuilt. Its outputs are unchanged
   (max 0.50 ulp, split against unsplit 0 ulp), but the harness finds the R channel of
   port 3 and then of port 0 held (`rready` low) for its limit of 256 cycles, at cycles
-  37,925 and 46,781. The cause has not been traced. A likely chain is that the
-  combiner's metadata bursts, which take turns with the hub's on every port, and its
-  beats on the R channels slow the scale-pair, Q and KV reads of the jobs computing
-  beside it, so that the token merge reaches the old rows of a reused reorder slot
-  later. The test passed with the one-beat combiner. `combine_beside_decode`
+  37,925 and 46,781. The cause has not been traced signal by signal. The likely chain
+  is that the combiner's metadata bursts, which take turns with the hub's on every
+  port, slow the scale-pair and Q reads of the jobs computing beside it, so that the
+  token merge reaches the old rows of a reused reorder slot later. The test passed with the one-beat combiner. With the combiner held to two
+  bursts per port while the hub waits, which the round robin of `doc/interface.rst`
+  (Combining partitions) does not allow, the same test ran without an R-channel hold
+  and with the same outputs. `combine_beside_decode`
   (`make perf`) and `soak_random` seed 16 (`make soak`) have not been run with the new
   combiner.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
