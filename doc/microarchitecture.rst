@@ -662,12 +662,13 @@ The rules of the interface:
   no read of the entry outstanding. Rows are merged unless ``stop`` rose, after which
   the remaining rows are presented at once with undefined data and no further read
   of the entry is issued.
-* ``error_valid`` holds its fields until ``error_ready``. The combiner finds an error
-  when the merge takes the failing burst's first beat in request order, and keeps
-  the beat in its buffer until ``error_ready``, so the R channel does not wait. The
-  unit gives its write errors priority, and ``error_ready`` is low for two cycles
-  per write error that it reports meanwhile. The unit reports the first error of a
-  job on ``bza_err_if`` and stops the job.
+* ``error_valid`` holds its fields until ``error_ready``, also after ``stop`` has
+  risen. The combiner finds an error when the merge takes the failing burst's first
+  beat in request order, and keeps the beat in its buffer until ``error_ready``, so
+  the R channel does not wait. The unit gives its
+  write errors priority, and ``error_ready`` is low while it raises a write error or
+  holds an error report, which the job queue takes in the cycle it is offered. The
+  unit reports the first error of a job on ``bza_err_if`` and stops the job.
 
 Rows reach normalization on the ports below, a quarter row (32 lanes) per cycle. The
 divider takes a whole row from one source, so the four quarters of a row follow

@@ -203,8 +203,9 @@ module bza_wb_comb
   logic error_beat;
   logic record_beat;
 
-  // errors of a stopped job are not reported, its beats are only counted
-  assign error_beat = rd.rsp_valid && rd.rsp_err && phase == PH_MERGE && !killed;
+  // A read error is offered until taken, even once the job has stopped, so that the
+  // offer never falls without error_ready. The unit reports only a job's first error.
+  assign error_beat = rd.rsp_valid && rd.rsp_err && phase == PH_MERGE;
   assign rd.rsp_ready = rst_n && phase == PH_MERGE && (!error_beat || comb.error_ready);
   assign consume = rd.rsp_valid && rd.rsp_ready;
   assign consume_last = consume && rd.rsp_last;

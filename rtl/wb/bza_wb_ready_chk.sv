@@ -84,16 +84,13 @@ module bza_wb_ready_chk
   assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> entry_running[error_entry])
   else $error("combine read error for an entry that is not running");
 
-  // a read error is withdrawn only when its entry stops
   a_error_stable :
   assert property (@(posedge clk) disable iff (!rst_n) error_valid && !error_ready |=>
-                   (error_valid && $stable(
+                   error_valid && $stable(
       error_entry
   ) && $stable(
       error_addr
-  )) || stop[$past(
-      error_entry
-  )])
+  ))
   else $error("combine read error changed before error_ready");
 
   // stop holds until the entry is free
