@@ -96,7 +96,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants M01 to M36 | 32 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
+| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | before that rewrite 32 killed, 4 proved equivalent by eqy, none waived; not rerun since | at most 2 waived in the whole table | `make mutants` |
 | line and branch coverage of `rtl/` | lines 99.8% (1270 of 1273), branches 99.5% (1470 of 1478), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
