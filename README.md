@@ -96,7 +96,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants M01 to M36 | 32 killed, 4 proved equivalent by eqy, none waived | at most 2 waived in the whole table | `make mutants` |
+| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | before that rewrite 32 killed, 4 proved equivalent by eqy, none waived; not rerun since | at most 2 waived in the whole table | `make mutants` |
 | line and branch coverage of `rtl/` | lines 99.8% (1270 of 1273), branches 99.5% (1470 of 1478), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
@@ -241,11 +241,13 @@ before.
 - `numerics_positive` fails since the combiner was rebuilt. Its outputs are unchanged
   (max 0.50 ulp, split against unsplit 0 ulp), but the harness finds the R channel of
   port 3 and then of port 0 held (`rready` low) for its limit of 256 cycles, at cycles
-  37,925 and 46,781. The cause has not been traced. A likely chain is that the
-  combiner's metadata bursts, which take turns with the hub's on every port, and its
-  beats on the R channels slow the scale-pair, Q and KV reads of the jobs computing
-  beside it, so that the token merge reaches the old rows of a reused reorder slot
-  later. The test passed with the one-beat combiner. `combine_beside_decode`
+  37,925 and 46,781. The cause has not been traced signal by signal. The likely chain
+  is that the combiner's metadata bursts, which take turns with the hub's on every
+  port, slow the scale-pair and Q reads of the jobs computing beside it, so that the
+  token merge reaches the old rows of a reused reorder slot later. The test passed with the one-beat combiner. With the combiner held to two
+  bursts per port while the hub waits, which the round robin of `doc/interface.rst`
+  (Combining partitions) does not allow, the same test ran without an R-channel hold
+  and with the same outputs. `combine_beside_decode`
   (`make perf`) and `soak_random` seed 16 (`make soak`) have not been run with the new
   combiner.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
