@@ -882,9 +882,10 @@ of the row's last record, which holds M*, and then the row's 17P beats in addres
 order, in bursts of at most 32 beats that do not cross a 4 KB boundary. These are
 metadata bursts (IDs 8 to 15). A combine has at most 3 bursts outstanding on each
 port, so at least one metadata burst of every port remains for the block's other
-metadata reads. Where a combine read and other metadata reads wait for the same
-port, the port serves them round robin, so that neither side can hold the other
-off. Under the memory model below and under both return policies, with no other
+metadata reads. While other metadata reads wait for a port, a combine takes a
+further burst of that port only while it has fewer than 2 outstanding there, and a
+combine read and other metadata reads that wait for the same port are served
+round robin, so that neither side can hold the other off. Under the memory model below and under both return policies, with no other
 job reading, a combine of 120 partitions of 32 rows reads at least 1.5 beats per
 cycle summed over the four ports, from its first scratch read to its last scratch
 beat.

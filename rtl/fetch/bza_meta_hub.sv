@@ -83,7 +83,12 @@ module bza_meta_hub
   logic [NUM_PORTS-1:0] arq_full;
   ar_req_t arq_head[NUM_PORTS];
   logic [NUM_PORTS-1:0] arq_pop;
+  localparam int unsigned COMB_SHARED_BURSTS = 2;
+  localparam int unsigned COMB_COUNT_W = $clog2(COMB_PORT_BURSTS + 1);
+
   logic [NUM_PORTS-1:0] pick_comb;
+  logic [NUM_PORTS-1:0] comb_room;
+  logic [COMB_COUNT_W-1:0] comb_count_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] comb_won_q;
   logic [META_COUNT_W-1:0] meta_count_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] meta_room;
@@ -270,10 +275,14 @@ module bza_meta_hub
     );
 
     // The port's metadata input takes the hub's queue head or the combiner's address while
-    // fewer than four metadata bursts are outstanding, and alternates when both wait.
+    // fewer than four metadata bursts are outstanding, and alternates when both wait. While a
+    // hub read waits, the combiner keeps at most two bursts of the port, because with three
+    // the scale-pair and Q reads beside a combine slowed enough to hold KV beats on the
+    // R channel past the harness limit.
     assign meta_room[p] = meta_count_q[p] < META_COUNT_W'(META_SLOTS);
-    assign pick_comb[p] = comb_ar_valid[p] && (arq_empty[p] || !comb_won_q[p]);
-    assign ar_valid[p] = meta_room[p] && (!arq_empty[p] || comb_ar_valid[p]);
+    assign comb_room[p] = arq_empty[p] || comb_count_q[p] < COMB_COUNT_W'(COMB_SHARED_BURSTS);
+    assign pick_comb[p] = comb_ar_valid[p] && comb_room[p] && (arq_empty[p] || !comb_won_q[p]);
+    assign ar_valid[p] = meta_room[p] && (!arq_empty[p] || (comb_ar_valid[p] && comb_room[p]));
     assign ar[p] = pick_comb[p] ? comb_ar[p] : arq_head[p];
     assign meta_taken[p] = ar_valid[p] && ar_ready[p];
     assign arq_pop[p] = meta_taken[p] && !pick_comb[p];
@@ -284,12 +293,15 @@ module bza_meta_hub
       if (!rst_n) begin
         comb_won_q[p]   <= 1'b0;
         meta_count_q[p] <= '0;
+        comb_count_q[p] <= '0;
       end else begin
         if (meta_taken[p]) begin
           comb_won_q[p] <= pick_comb[p];
         end
         meta_count_q[p] <= meta_count_q[p] + META_COUNT_W'(meta_taken[p])
             - META_COUNT_W'(meta_end[p]);
+        comb_count_q[p] <= comb_count_q[p] + COMB_COUNT_W'(comb_ar_ready[p])
+            - COMB_COUNT_W'(comb_burst_end[p]);
       end
     end
 

@@ -122,6 +122,21 @@ module bza_meta_hub_chk
     logic [AXI_ID_W-1:0] request_id;
     logic comb_passed_q;
     logic hub_passed_q;
+    logic [1:0] comb_outstanding_q;
+
+    // the combiner's own bursts on the port
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        comb_outstanding_q <= '0;
+      end else begin
+        comb_outstanding_q <= comb_outstanding_q + 2'(comb_ar_ready[p]) - 2'(comb_burst_end[p]);
+      end
+    end
+
+    a_comb_shared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        comb_ar_ready[p] && !arq_empty[p] |-> comb_outstanding_q < 2'd2)
+    else $error("combiner took a third burst of port %0d while a hub read waited", p);
 
     assign count = meta_count_q[p];
     assign request_id = comb_ar[p].id;
@@ -153,7 +168,8 @@ module bza_meta_hub_chk
 
     a_comb_turn :
     assert property (@(posedge clk) disable iff (!rst_n)
-        comb_passed_q && meta_taken[p] && comb_ar_valid[p] |-> pick_comb[p])
+        comb_passed_q && meta_taken[p] && comb_ar_valid[p] && comb_outstanding_q < 2'd2
+        |-> pick_comb[p])
     else $error("a waiting combiner burst passed twice by the hub on port %0d", p);
 
     a_hub_turn :
