@@ -918,7 +918,8 @@ resource.
        opened scales reach its compute path by bypass. A read by an older job, or
        by a job of another sequence, of a line that an append writes is a software
        error with undefined data, so pages that an append can write must not be
-       shared.
+       shared. These rules hold as well for the block-table and scale-pair
+       reads that the block issues for a job ahead of its KV reads.
    * - completion records of one sequence
      - Written in descriptor order, whatever order the jobs end in.
    * - abort and completion

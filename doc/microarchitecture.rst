@@ -23,14 +23,15 @@ Units
        first-error log. Owns the job kill vector.
    * - Scheduler
      - ``rtl/sched/``
-     - Splits jobs into partitions, keeps four partitions in the fetch path,
-       holds jobs behind unreserved appends of their sequence, counts partition
-       retirements and ends jobs.
+     - Splits jobs into partitions, releases them to the walker ahead of the
+       fetch path, keeps four partitions in the fetch path, holds jobs behind
+       unreserved appends of their sequence, counts partition retirements and
+       ends jobs.
    * - Block-table walker
      - ``rtl/walk/``
-     - Translation cache, block-table line and scale-pair reads, bounds and
-       scale checks. Produces one block record per page segment and, later,
-       the scale pair of each memory block record.
+     - Translation cache, block-table line and scale-pair reads ahead of the
+       fetch path, bounds and scale checks. Produces one block record per page
+       segment and, later, the scale pair of each memory block record.
    * - Read ports and KV fetch
      - ``rtl/fetch/``
      - Four read managers with KV and metadata queues, the metadata read hub,
@@ -54,14 +55,24 @@ Job flow
 
 The job queue sends each validated job to the scheduler on ``bza_job_if``. A job
 with a descriptor error is completed by the job queue at once and never reaches
-the scheduler. The scheduler numbers the job's partitions, and issues each
-partition on three ``bza_part_if`` channels (walker, query loader and write-back
-unit) in one order. A partition is issued only when all three channels accept it
-in the same cycle, and only while fewer than four partitions are in the fetch path.
-The scheduler asserts ``valid`` only in such a cycle, so a sink's ``ready`` must
-not depend on its ``valid``.
-Fetch slots are assigned round robin, so the slot number equals the partition's
-issue count modulo four.
+the scheduler. The scheduler numbers the job's partitions and hands each of them
+on in two steps, both in partition order:
+
+* the release, on ``part_walk``, once the ordering rules let the job start, the
+  walker has a free walker slot and the grant queue has room. From here on the
+  walker reads the partition's block-table lines and scale pairs.
+* the grant, on ``part_query`` and ``part_wb`` (and ``part_append`` for the first
+  partition of an append job) together with a pulse on ``grant_walk``, while
+  fewer than ``FETCH_SLOTS`` (four) partitions are in the fetch path. Only then
+  may the walker send the partition's block records.
+
+A partition enters the fetch path with its grant. At most ``RELEASE_AHEAD`` (four)
+released partitions wait for their grant. Every released partition is granted,
+also when its job is killed meanwhile, so that each unit sees every partition and
+retires it. The scheduler asserts ``valid`` on a channel only in a cycle in which
+every ``ready`` of that step is high, so a sink's ``ready`` must not depend on its
+``valid``. Fetch slots are assigned round robin, so the slot number equals the
+partition's release count modulo four, which is also its grant count modulo four.
 
 Each of four units returns one ``bza_retire_if`` pulse per partition, in partition
 order: the walker (all block-table and scale reads answered), the query loader (Q
@@ -69,8 +80,8 @@ reads answered and the shadow set committed), the KV fetch unit (the partition's
 final token has left the merge stage and every burst of the partition has
 completed) and the write-back unit (drained partition written and acknowledged, or
 kill seen). A partition leaves the fetch path with its KV fetch retirement. The
-scheduler ends a job on ``bza_jobend_if`` when every issued partition has all four
-retirements and the job has no partition left to issue.
+scheduler ends a job on ``bza_jobend_if`` when every released partition has all
+four retirements and the job has no partition left to release.
 
 The job queue writes completion records in the order in which jobs become ready
 for them. A job is ready when it has ended, when its ``append_done`` has arrived
@@ -267,20 +278,24 @@ in ``bza_append_write_chk`` and the arbiter side in ``bza_wr_arb_chk``.
 Block-table walker
 ------------------
 
-The walker (``bza_walker``, ``rtl/walk/``) takes each partition into one of four
-fetch slots in partition order and turns it into block records. The table window
-of a slot is computed in the three cycles after intake. For a job with ``append``
-set, the positions from L - n on are left out of the window and become bypass
-records. A slot retires, in partition order, once its last record has been taken
-and every table line and scale pair that it read has been answered.
+The walker (``bza_walker``, ``rtl/walk/``) takes each released partition into one
+of ``WALK_SLOTS`` walker slots in partition order and turns it into block records.
+``WALK_SLOTS`` is ``FETCH_SLOTS`` + ``RELEASE_AHEAD`` (eight), so the walker holds
+the four partitions of the fetch path and the released partitions that wait for
+their grant. The table window of a slot is computed in the three cycles after
+intake. For a job with ``append`` set, the positions from L - n on are left out of
+the window and become bypass records. A slot retires, in partition order, once its
+last record has been taken and every table line and scale pair that it read has
+been answered.
 
 The translation cache (``bza_walk_prefetch``) holds ``TC_LINES`` block-table lines
-of 16 entries in a ``bza_ram_1r1w``. Each fetch slot owns eight of them as a ring.
+of 16 entries in a ``bza_ram_1r1w``. Each walker slot owns four of them as a ring.
 A line's tag holds the job and the line address, so a line serves only the job that
 filled it. A slot reads its first lines as soon as its window is set, and while it
 is translated it reads up to ``PREFETCH_AHEAD`` lines past the line in use. The
-slot being translated is served first, then the slots behind it in issue order.
-Table reads go through requester 1 and are answered in order.
+slot being translated is served first, then the slots behind it in release order.
+Table reads go through requester 1 and are answered in order. At most
+``TABLE_TAGS`` (16) of them are outstanding.
 
 Translation (``bza_walk_xlate``) serves one slot at a time in slot order and issues
 one page segment per cycle while its line is in the cache and the pending buffer
@@ -301,10 +316,74 @@ has room. Three stages follow the issue:
    * - address
      - K page e + 2h, the K page address and the scale-pair address
 
-The output stage (``bza_walk_out``) keeps up to ``PEND_DEPTH`` translated blocks
-in flops. It reads the scale pair of every memory block through requester 2 in
-block order, sends the block record before the pair returns, and sends the pair
-on the scale channel when the block retires (see Performance).
+The output stage (``bza_walk_out``) keeps up to ``PEND_DEPTH`` (32) translated
+blocks in flops. It reads the scale pair of every memory block through requester 2
+in block order, sends the block record once the block's partition is granted, and
+sends the pair on the scale channel when the block retires (see Performance).
+
+Translation ahead of the fetch path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A released partition is translated as soon as the partitions before it are, whether
+or not it has its grant. Its table lines are read into its own cache lines, its
+blocks are checked and placed in the pending buffer, and their scale pairs are read
+and kept there. Only the block records wait. When the grant arrives, the first
+record of the partition is on ``blocks`` three cycles later, if the fetch unit is
+ready, and its scale pair is normally already in the pending buffer. The table line
+read and the scale-pair reads of a short partition are then off the path from the
+grant to its first KV burst.
+
+How far ahead the walker reads is bounded three ways: by the released partitions
+(at most ``RELEASE_AHEAD`` beyond the fetch path), by the walker slots, and by the
+pending buffer, which holds the blocks of the granted partitions that are not yet
+retired and of the partitions behind them. A 128-token partition of a job with
+n = 1 takes nine entries, so the buffer holds up to three such partitions beyond
+the fetch path. The blocks of a long partition fill the buffer
+by themselves, as before, and its successor is translated once they drain.
+
+The prefetched state of a slot is its cache lines with their tags, its entries in
+the pending buffer with their scale pairs, the flag that records its grant, and its
+counts of outstanding table and scale reads. Nothing of it is shared with another
+slot or job.
+
+Reads ahead of the fetch path follow the same rules as the reads of a granted
+partition:
+
+* A partition is released only when the scheduler would have started its job, so
+  a job of a sequence is read ahead only after every older append of the sequence
+  has reserved its tracker entries.
+* Every scale-pair read is sent with ``req_check`` set and waits in the hub's
+  holding slot of requester 2 while it overlaps another job's reservation. The
+  scale reads that follow it in block order wait behind it. They all belong to
+  later partitions, so a held read never delays a granted partition that is ahead
+  of it.
+* The walker reads no table entry and no scale pair for the positions from L - n
+  on. A job's own appended positions take their scales from the append path,
+  which reads the pair of a page that it did not open through requester 6.
+* Block-table reads are not checked, because the block never writes a block
+  table.
+
+The message model of :doc:`ordering_model` makes a released job's walker and KV
+reads pending together and lets them issue in any order, so reading ahead adds no
+case to it.
+
+A kill of the job (abort, or a fault or dependency failure reported elsewhere)
+stops the slot's table and scale requests in the cycle in which its bit is seen.
+Reads already sent are answered and counted off, and a scale pair that returns for
+a killed slot is dropped with its entry. The partition's first record not yet sent
+becomes a kill record (the translation stage adds a kill entry if the slot was not
+fully translated), which leaves once the grant has arrived, and its other entries
+are dropped. The slot then retires when its outstanding reads are answered,
+and its cache lines are invalidated when it is freed. Reset clears every slot, tag,
+pending entry and grant flag.
+
+A fault found ahead of the fetch path (a bad table entry, a table or scale read
+error, or a bad scale pair) is held in its pending entry like any other block
+status. It is reported and its closing record sent only when the entry reaches the
+head of the pending buffer and its partition is granted, so faults are still
+reported in block order and after every earlier block's scale pair. The report
+kills only the faulting job. Its later partitions in the walker become kill
+records, and the partitions of other jobs go on as before.
 
 Walker timing
 ~~~~~~~~~~~~~
@@ -359,7 +438,7 @@ Append path and write tracker
 
 The append path (``rtl/append/``) takes the first partition of every job with
 ``append`` set from the scheduler on ``part_append``, in the cycle in which the
-partition is issued on the other three channels. The scheduler issues such a
+partition is granted on ``part_query`` and ``part_wb``. The scheduler grants such a
 partition only while ``part_append.ready`` is high and ignores that ready for other
 partitions. The scheduler runs with ``RESERVE_AT_ISSUE`` clear, so the next job of
 the sequence waits for ``append_reserved`` or ``append_failed``.
@@ -445,15 +524,16 @@ Performance
 -----------
 
 The fetch path is built to keep every read port's reorder slots filled. The walker
-sends a block record to the KV burst issue as soon as the block's table entry is
-translated, and reads the block's scale pair at the same time. The pair follows on
+translates released partitions ahead of their grant and reads each block's scale
+pair as soon as the block is translated. It sends a block record to the KV burst
+issue once the block is translated and its partition granted. The pair follows on
 the scale channel of ``bza_block_if`` (``scale_valid``, ``k_scale``, ``v_scale``,
 ``scale_bad``), one pair per memory block record in record order and never before
 the record is taken. The token merge keeps up to ``BLOCK_QUEUE_DEPTH`` pairs, which
 the block queue bounds, and joins each pair to its block before the block's first
 token. The KV bursts of a block therefore leave while its scale read is still in
 flight, and the walker translates up to ``PEND_DEPTH`` blocks ahead, across
-partition boundaries.
+partition and job boundaries.
 
 A pair that is not a positive normal FP32 value, or whose read returned an error,
 arrives with ``scale_bad`` set. The merge then sends the partition's kill token in
@@ -514,6 +594,9 @@ applies is reported.
    * - 7
      - tracker
      - the write tracker holds the KV burst
+   * - 8
+     - no grant
+     - the walker's next record belongs to a partition that has not been granted
 
 A second bound monitor in the same file, ``bza_append_account``, follows the
 append slots. In every cycle it reports how many slots are taken and whether the

@@ -2,10 +2,10 @@ Scheduler
 =========
 
 The scheduler (``bza_sched``) takes validated jobs from the job queue, splits each
-job into partitions and issues them to the block-table walker, the query loader and
-the write-back unit. It counts the retirements of every issued partition and reports
-the end of each job to the job queue. It also keeps the append-failed flag of every
-sequence.
+job into partitions, releases them to the block-table walker and grants them to the
+query loader, the write-back unit and the append path. It counts the retirements
+of every released partition and reports the end of each job to the job queue. It
+also keeps the append-failed flag of every sequence.
 
 Design
 ------
@@ -31,37 +31,53 @@ A job without the append flag frees its entry when it starts. An append job keep
 its entry in a hold state until its append is reserved, so the later jobs of its
 sequence stay dependent on it. The entry is released as follows:
 
-* with ``RESERVE_AT_ISSUE`` set, when the job's first partition is issued;
+* with ``RESERVE_AT_ISSUE`` set, when the job's first partition is granted;
 * with ``RESERVE_AT_ISSUE`` clear, on ``append_reserved`` or ``append_failed`` for
   the job;
-* in both cases, when the job leaves the issue stage without issuing a partition.
+* in both cases, when the job leaves the issue stage without releasing a partition.
 
 Issue stage
 ~~~~~~~~~~~
 
-The issue stage holds one started job and issues its partitions in consecutive
-cycles. Partition k covers positions kP to min((k + 1)P, L) - 1. A partition is
-issued when all three sinks are ready and fewer than four partitions are in the
-fetch path. The first partition of a job with ``append`` set goes to the append
-path on ``part_append`` as well, in the same cycle, and also waits for
-``part_append.ready``. For every other partition ``part_append.valid`` stays low
-and ``part_append.ready`` is ignored. The fetch path count rises with each issue and falls one cycle after
-each ``retire_fetch`` pulse. The fetch slot is the number of partitions issued
-since reset, modulo four. After the job's last partition the stage is empty for one
-cycle before the next job is loaded.
+The issue stage holds one started job and releases its partitions on ``part_walk``
+in consecutive cycles. Partition k covers positions kP to min((k + 1)P, L) - 1. A
+partition is released when the walker is ready and the grant queue has room. The
+fetch slot is the number of partitions released since reset, modulo four. After
+the job's last partition the stage is empty for one cycle before the next job is
+loaded.
 
-``valid`` on the partition channels is asserted only in a cycle in which every
-``ready`` that the partition needs is high, so the sinks must not make ``ready``
-depend on ``valid``.
+Grant queue
+~~~~~~~~~~~
+
+Every released partition enters the grant queue (``bza_sched_grant``), which holds
+up to ``RELEASE_AHEAD`` of them in flops, and leaves it in release order. The head
+is granted when fewer than four partitions are in the fetch path and the query
+loader and the write-back unit are ready. It is then sent on ``part_query`` and
+``part_wb``, and on ``part_append`` as well if it is the first partition of a job
+with ``append`` set, in which case it also waits for ``part_append.ready``. For
+every other partition ``part_append.valid`` stays low and ``part_append.ready`` is
+ignored. The grant is pulsed to the walker on ``grant_walk`` one cycle later. The
+fetch path count rises with each grant and falls one cycle after each
+``retire_fetch`` pulse.
+
+A partition in the grant queue is granted even when its job is killed, because the
+walker holds it and every unit retires each partition it is given. The query
+loader, the write-back unit and the fetch unit then retire it as a killed
+partition.
+
+``valid`` on each partition channel is asserted only in a cycle in which every
+``ready`` that the step needs is high, so the sinks must not make ``ready`` depend
+on ``valid``.
 
 Job end
 ~~~~~~~
 
 For each job number the scheduler keeps the number of retirements still owed. Each
-issued partition adds four and each retirement pulse subtracts one. The retirement
-inputs are registered before they are counted. A job that has issued a partition
-ends when it has left the issue stage and owes nothing. A job that ends without
-issuing a partition ends directly from the start queue or the issue stage. Ends
+released partition adds four and each retirement pulse subtracts one. The retirement
+inputs are registered before they are counted. A job that has released a
+partition ends when it has left the issue stage and owes nothing. A job that ends
+without releasing a partition ends directly from the start queue or the issue
+stage. Ends
 wait in a per-job pending vector and ``job_end`` sends one per cycle, lowest job
 number first.
 
@@ -70,7 +86,7 @@ Sequence flags
 
 The 256 append-failed flags are visible on ``seq_failed``. A flag is set by
 ``append_failed`` for a job of its sequence, and by the end of an append job that
-never issued a partition, because that job's append fails with the job. A flag is
+never released a partition, because that job's append fails with the job. A flag is
 cleared by ``seq_clear``. A set and a clear that reach the same flag together leave
 it set. The sequence of each job number is kept in a 64-entry table, written when
 the job is accepted.
@@ -85,19 +101,19 @@ not stop the jobs ahead of it.
 Killed and failed jobs
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A job whose ``job_kill`` bit is set issues no partition from the cycle in which the
-bit is high. A waiting job that is killed, or whose sequence flag is set, is removed
+A job whose ``job_kill`` bit is set releases no partition from the cycle in which
+the bit is high. A waiting job that is killed, or whose sequence flag is set, is removed
 from the start queue at once, without waiting for its dependencies or for the issue
 stage. A job in the issue stage is dropped if it is killed, or if its flag is set
-before its first partition is issued. A started job that is killed ends when its
-issued partitions have retired.
+before its first partition is released. A started job that is killed ends when its
+released partitions have been granted and have retired.
 
 .. list-table:: End status
    :header-rows: 1
 
    * - Case
      - Status
-   * - every partition issued and retired
+   * - every partition released and retired
      - ``ST_OK``
    * - flag set before the first partition
      - ``ST_DEPENDENCY``
@@ -121,15 +137,21 @@ Ports
    * - ``job_in``
      - sink
      - validated jobs in descriptor order
-   * - ``part_walk``, ``part_query``, ``part_wb``
+   * - ``part_walk``
      - source
-     - the same partition on all three, in one cycle
+     - partitions at release
+   * - ``part_query``, ``part_wb``
+     - source
+     - partitions at grant, the same partition on both in one cycle
    * - ``part_append``
      - source
-     - the first partition of each append job, with the other three
+     - the first partition of each append job, at its grant
+   * - ``grant_walk``
+     - source
+     - one pulse per grant, the cycle after it, with the partition's job
    * - ``retire_walk``, ``retire_query``, ``retire_fetch``, ``retire_wb``
      - sink
-     - one pulse per issued partition from each unit
+     - one pulse per released partition from each unit
    * - ``job_end``
      - source
      - one pulse per job, with ``ST_OK`` or ``ST_DEPENDENCY``
@@ -161,8 +183,11 @@ Ports
      - start queue entries
    * - ``RESERVE_AT_ISSUE``
      - 1
-     - take an append as reserved when the job's first partition is issued, and
+     - take an append as reserved when the job's first partition is granted, and
        ignore ``append_reserved``
+
+``RELEASE_AHEAD`` (4, in ``bza_pkg``) sets the depth of the grant queue, and the
+walker has ``FETCH_SLOTS`` + ``RELEASE_AHEAD`` slots to match it.
 
 Timing
 ------
@@ -177,7 +202,8 @@ input or handshake.
    * - Event in cycle t
      - Effect
    * - job accepted
-     - first partition in cycle t + 16 at the earliest
+     - first partition released in cycle t + 16 at the earliest, and granted in
+       t + 17 at the earliest
    * - last retirement pulse of a job
      - ``job_end`` in cycle t + 4
    * - ``job_kill`` bit rises for a waiting job
@@ -188,14 +214,14 @@ input or handshake.
    * - ``seq_clear``
      - flag clear from cycle t + 1
    * - ``append_reserved`` for the job that holds a sequence
-     - next job of the sequence may issue from cycle t + 3
+     - next job of the sequence may be released from cycle t + 3
 
 Contracts
 ---------
 
-Each unit must retire every issued partition exactly once. With
-``RESERVE_AT_ISSUE`` clear, the append path must report every append job that has
-issued a partition once, with ``append_reserved`` or ``append_failed``, and may
+Each unit must retire every partition that it is given exactly once. With
+``RESERVE_AT_ISSUE`` clear, the append path must report every append job that it
+is given once, with ``append_reserved`` or ``append_failed``, and may
 report ``append_failed`` after ``append_reserved``. Both must arrive before the
 job number is reused. A job number must not be presented on ``job_in`` again before
 its ``job_end``.
@@ -211,8 +237,8 @@ job on ``part_append`` before it can report the job on ``append_reserved`` or
 ``append_failed``.
 
 While ``rst_n`` is low, ``job_in.ready``, the partition ``valid`` outputs and
-``job_end.valid`` are held low. Reset empties the start queue and the issue stage
-and clears the retirement counts and every sequence flag.
+``job_end.valid`` are held low. Reset empties the start queue, the issue stage and
+the grant queue, and clears the retirement counts and every sequence flag.
 
 Results
 -------
@@ -221,7 +247,8 @@ Results
 ``RESERVE_AT_ISSUE`` clear, as the top level sets them. It uses the stock OpenROAD
 flow for ASAP7 with hierarchical synthesis and times the netlist before placement
 at the slow corner, with a 3.0 ns clock and input and output delays of 0.6 ns. No
-path has negative slack.
+path has negative slack. These figures were taken before the grant queue was
+added.
 
 .. list-table:: Cells and area of ``make synth-sched``
    :header-rows: 1
@@ -264,8 +291,10 @@ Verification
 seeds, one with ``RESERVE_AT_ISSUE`` set and one with it clear. Each has a
 reference model written from the rules above and runs the tests below. The bound
 checker ``bza_sched_chk`` asserts one end per job, at most four partitions in the
-fetch path, retirements never above issued partitions, the partition fields, and
-``part_append`` valid exactly with the first partition of an append job. The
+fetch path, at most ``RELEASE_AHEAD`` partitions waiting for their grant, grants in
+release order with the released partition unchanged, retirements never above
+released partitions, the partition fields, and ``part_append`` valid exactly with
+the grant of the first partition of an append job. The
 append path model takes a job on ``part_append``, whose ``ready`` is withheld at
 random. A run stops with an error when no job is accepted, issued or ended for
 5,000 cycles while work is outstanding.
@@ -283,7 +312,8 @@ random. A run stops with an error when no job is accepted, issued or ended for
    * - back to back
      - four partitions on consecutive cycles, no interleaving of jobs
    * - fetch limit
-     - exactly four partitions without fetch retirements, random retire delays
+     - exactly four partitions granted and four more released without fetch
+       retirements, random retire delays
    * - hold and pass
      - a job held behind an unreserved append while a job of another sequence
        passes it
