@@ -235,3 +235,65 @@ design before the append path was released.
      - The specification makes scratch areas of jobs in the job table exclusive
        and gives undefined data otherwise.
      - none (a software rule)
+   * - DR23
+     - A granted partition of job J1 has its first four memory records taken and
+       the scale reads of two of them in flight when J1 is aborted. If those
+       pairs were dropped with their entries, the merge would wait for them for
+       ever, or take the next job's pairs as J1's and decode that job with
+       another page's scales.
+     - high
+     - Only entries whose record was never sent are dropped. Every taken memory
+       record gets exactly one pair in record order, also for a killed partition,
+       marked bad when its read returned an error. ``a_pairs_per_partition`` in
+       ``bza_walker_chk`` compares pairs with taken memory records at each
+       retirement.
+     - ``walk_kill_pair_window``, the kill sweep of ``tb_walker``
+   * - DR24
+     - A released partition of a split job whose first table line has not been
+       requested (every table tag busy, or the kill in the window cycles) is
+       aborted. If translation waited for the line, the slot would get no kill
+       record, and its grant would hold a fetch slot that never retires.
+     - high
+     - A killed slot is translated without its lines: its kill entry is issued
+       as soon as the pending buffer has room (``a_kill_entry`` in
+       ``bza_walker_chk``). Slots other than the translated one also leave
+       ``PREFETCH_AHEAD`` + 1 table tags free.
+     - ``walk_abort_before_first_line``, the early kill sweep of ``tb_walker``
+   * - DR25
+     - The scheduler checker bounded every unit's retirements by the released
+       partitions, so a query loader, fetch unit or write-back unit that
+       retired a partition before its grant would pass, and no assertion
+       stopped the walker from sending a record of an ungranted partition.
+     - low
+     - Retirements of those three units are bounded by grants and the walker's
+       by releases. ``bza_walker_chk`` asserts that a record is sent only for a
+       granted partition and that each ``grant_walk`` pulse names the job of the
+       oldest ungranted slot.
+     - ``make unit-sched``, ``make unit-walker`` and every top-level test
+   * - DR26
+     - A ``grant_walk`` pulse registered in the cycle before ``rst_n`` falls
+       would still be high in the first cycle of reset.
+     - low
+     - ``grant_walk.valid`` is gated by ``rst_n``, and the walker ignores it in
+       reset.
+     - the reset test of ``tb_sched``, ``reset_mid_traffic``
+   * - DR27
+     - In the short-job run the KV burst issue leaves about eight granted blocks
+       and three bypass entries in the pending buffer while it waits for reorder
+       slots, so ``PEND_DEPTH`` of 32 holds about two 128-token partitions
+       ahead, not three.
+     - low
+     - The budget is stated with ``BLOCK_QUEUE_DEPTH`` and the granted entries
+       that wait. The rate is measured with the account's no-grant state.
+     - ``perf_short_jobs_n1``, ``perf_short_jobs_n1_whole``
+   * - DR28
+     - The specification said that a job reads only the table entries of the
+       blocks that it fetches, and its ordering rule spoke of lines for scale
+       pairs too. A job killed before its grant has read lines and pairs of
+       blocks that it never fetches, and a shared page's scale pair lies in the
+       same 64-byte line as pairs that other sequences' appends write.
+     - low
+     - The specification limits table and scale reads to positions 0 to
+       L - n - 1, lets reads made before a failure or abort stand, and names
+       the 8-byte pair as the unit of a scale-pair read.
+     - none (a wording of the specification)

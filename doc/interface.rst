@@ -599,8 +599,11 @@ The block table of a sequence is an array of 32-bit entries at ``table_ptr``, on
 per 16-token logical block: entry b covers positions 16b to 16b + 15. An entry e
 names the K page of KV head 0, and KV head h uses page e + 2h for K and page
 e + 2h + 1 for V. An entry is valid when bit 31 is clear, e is even and
-e + 2H - 1 is below ``POOL_PAGES`` (H is ``KV_HEADS``). A job reads only the
-entries of the blocks that it fetches from memory. A block-table line (16 entries,
+e + 2H - 1 is below ``POOL_PAGES`` (H is ``KV_HEADS``). A job reads block-table
+lines and scale pairs only for its positions 0 to L - n - 1 (0 to L - 1 without
+``append``), and only the entries of those positions can fail it. Reads issued
+before a job fails or is aborted stand, so such a job may have read lines and
+pairs of blocks that it never fetches. A block-table line (16 entries,
 64 bytes) read for one job is never used for another job, so a table that software
 writes before the doorbell is always seen.
 
@@ -913,7 +916,9 @@ resource.
        overlaps a write of the earlier job's append returns the written data. If
        the earlier append fails, the later job ends with DEPENDENCY.
    * - append writes and reads of the same line or scale pair
-     - A read by a younger job waits for the older job's write response. A job
+     - A line is the 64-byte line of a KV read and a scale pair the 8-byte pair
+       of a scale-pair read. The block never writes a block table. A read by a
+       younger job waits for the older job's write response. A job
        never reads what it writes itself, because its own appended tokens and
        opened scales reach its compute path by bypass. A read by an older job, or
        by a job of another sequence, of a line that an append writes is a software

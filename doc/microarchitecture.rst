@@ -157,8 +157,10 @@ in ``job_kill``, a vector of 64 bits broadcast to every unit. A bit is cleared
 when the job's table entry is freed. Every unit checks the bit of the job that it
 is working on:
 
-* the scheduler issues no further partition of a killed job;
-* the walker stops translating and sends one block with ``fault`` and ``last`` set;
+* the scheduler releases no further partition of a killed job, and grants the
+  partitions that it has already released;
+* the walker stops translating and, once the partition is granted, sends one block
+  with ``fault`` and ``last`` set;
 * the KV fetch unit issues no further burst for the partition, waits for its
   outstanding bursts, discards its remaining tokens and sends one kill token;
 * the query loader stops reading and commits the shadow set as it stands, so the
@@ -295,7 +297,11 @@ filled it. A slot reads its first lines as soon as its window is set, and while 
 is translated it reads up to ``PREFETCH_AHEAD`` lines past the line in use. The
 slot being translated is served first, then the slots behind it in release order.
 Table reads go through requester 1 and are answered in order. At most
-``TABLE_TAGS`` (16) of them are outstanding.
+``TABLE_TAGS`` (16) of them are outstanding, and a slot other than the one being
+translated sends a read only while fewer than ``TABLE_TAGS`` - ``PREFETCH_AHEAD`` -
+1 are, so the translated slot always finds tags for its line in use and the
+``PREFETCH_AHEAD`` lines after it. A slot that waits for translation reads at most
+its first ``PREFETCH_AHEAD`` + 1 lines.
 
 Translation (``bza_walk_xlate``) serves one slot at a time in slot order and issues
 one page segment per cycle while its line is in the cache and the pending buffer
@@ -335,11 +341,18 @@ grant to its first KV burst.
 
 How far ahead the walker reads is bounded three ways: by the released partitions
 (at most ``RELEASE_AHEAD`` beyond the fetch path), by the walker slots, and by the
-pending buffer, which holds the blocks of the granted partitions that are not yet
-retired and of the partitions behind them. A 128-token partition of a job with
-n = 1 takes nine entries, so the buffer holds up to three such partitions beyond
-the fetch path. The blocks of a long partition fill the buffer
-by themselves, as before, and its successor is translated once they drain.
+pending buffer. The pending buffer holds the entries of the granted partitions
+whose records the KV burst issue has not yet taken, or whose pairs have not yet
+been sent, and the entries of the partitions behind them. The burst issue takes a
+record only when its block queue (``BLOCK_QUEUE_DEPTH``, 16 blocks) has room and a
+reorder slot is free on a port pair, so the room left for reading ahead is
+``PEND_DEPTH`` less the granted entries that wait for a reorder slot. A 128-token
+partition of a job with n = 1 takes nine entries. When three such partitions are
+in the fetch path and their 48 bursts wait for 32 reorder slots, about eight of
+their blocks and their three bypass entries are still in the buffer, which leaves
+room for about two partitions ahead. The blocks of a long partition fill the
+buffer by themselves, as before, and its successor is translated once they
+drain.
 
 The prefetched state of a slot is its cache lines with their tags, its entries in
 the pending buffer with their scale pairs, the flag that records its grant, and its
@@ -369,13 +382,21 @@ case to it.
 
 A kill of the job (abort, or a fault or dependency failure reported elsewhere)
 stops the slot's table and scale requests in the cycle in which its bit is seen.
-Reads already sent are answered and counted off, and a scale pair that returns for
-a killed slot is dropped with its entry. The partition's first record not yet sent
-becomes a kill record (the translation stage adds a kill entry if the slot was not
-fully translated), which leaves once the grant has arrived, and its other entries
-are dropped. The slot then retires when its outstanding reads are answered,
-and its cache lines are invalidated when it is freed. Reset clears every slot, tag,
-pending entry and grant flag.
+Reads already sent are answered and counted off. A killed slot is translated
+without its table lines. When translation reaches it, a kill entry is issued at
+once, whatever the cache holds, as soon as the pending buffer has room, and
+translation moves on to the next slot. The partition's first entry whose record
+has not been sent becomes a kill record, which leaves once the grant has arrived.
+Its later entries are dropped, each once its scale read, if one was sent, has been
+answered. A memory record that was taken before the kill still gets exactly one
+scale pair, in record order: the pair as read, with ``scale_bad`` set if the read
+returned an error, or a pair of no defined value if the kill came before the read
+was sent. The fetch unit discards the pairs of a killed partition with its tokens,
+so the count of pairs stays one per taken memory record. The slot retires when its
+outstanding reads are answered, and its cache lines are invalidated when it is
+freed. Reset clears every slot, tag, pending entry, grant flag, pointer and count
+of outstanding table and scale reads, and the walker ignores ``grant_walk`` while
+``rst_n`` is low.
 
 A fault found ahead of the fetch path (a bad table entry, a table or scale read
 error, or a bad scale pair) is held in its pending entry like any other block
@@ -391,7 +412,8 @@ Walker timing
 ``make synth-walk`` synthesizes the walker alone with the stock OpenROAD flow for
 ASAP7 and times it before placement at the slow corner, with the 3.0 ns clock and
 external delays of 20% of the period on inputs and outputs. No path has negative
-slack.
+slack. The figures below were taken with four walker slots, before partitions
+were released ahead of their grant.
 
 .. list-table::
    :header-rows: 1
@@ -580,7 +602,7 @@ applies is reported.
        some of them metadata
    * - 3
      - no block
-     - the walker has a partition but no block record ready
+     - the walker has a granted partition but no block record ready
    * - 4
      - scale wait
      - the walker's pending buffer is full of blocks waiting for their scale pairs,
@@ -590,18 +612,22 @@ applies is reported.
      - the merge head waits for a query or drain credit
    * - 6
      - no partition
-     - the walker holds no partition
+     - the walker holds no partition at all
    * - 7
      - tracker
      - the write tracker holds the KV burst
    * - 8
      - no grant
-     - the walker's next record belongs to a partition that has not been granted
+     - the walker holds partitions, and its next record belongs to one that has
+       not been granted
+
+When the walker has no record on ``blocks``, state 6 is tested first, then state
+8, then states 4 and 3.
 
 A second bound monitor in the same file, ``bza_append_account``, follows the
 append slots. In every cycle it reports how many slots are taken and whether the
 scheduler holds an append job's first partition only because no slot is free (the
-partition could otherwise issue). It also reports, per job, the take, the cycle in
+partition could otherwise be granted). It also reports, per job, the take, the cycle in
 which the first appended token becomes ready in the bypass buffer, the first cycle
 in which the token merge's head is that token (the merge asks for it), and the
 slot's free. The testbench prints these figures at the end of every test that
@@ -761,6 +787,8 @@ Full design
 
 With the append path connected, every job of the throughput runs reads its source
 token, writes it and takes it by bypass. ``make perf`` then measures the following.
+The figures of this section were taken before partitions were released ahead of
+their grant.
 The n = 1 rows were measured with append slots freed at the K of the last
 appended token, on the ROWS=8 build only. The n = 4 rows were measured while a slot
 was held until the job's ``job_end`` and have not been run since.
@@ -805,8 +833,8 @@ appended token per job is a small part of its long contexts. Its append account
 shows one or two slots taken in 95% of the cycles and no cycle in which the
 scheduler waited for a slot.
 
-An append job holds an append slot from the issue of its first partition, and the
-scheduler issues no such partition while the four slots are taken. While a slot
+An append job holds an append slot from the grant of its first partition, and the
+scheduler grants no such partition while the four slots are taken. While a slot
 was held until the job's ``job_end``, ``perf_short_jobs_n1`` measured 0.604
 tokens per cycle (ROWS=8 build). The append account was added with the change,
 so it has no figures for that design. The table gives it for the slot freed at the V pull of the

@@ -1,7 +1,7 @@
 Append ordering model
 =====================
 
-Appends and reads meet in three places. The scheduler releases the next job of
+Appends and reads meet in three places. The scheduler starts the next job of
 a sequence only after the older job's append has reserved its ranges in the
 write tracker. The tracker parks any read that overlaps a reservation of an
 older job until the write response returns. The append-failed flag ends the
@@ -133,9 +133,9 @@ Message model checks
 
 Cover properties confirm that each collision is reached: line 16 and scale
 pair P parked behind job 0's reservations, a reservation waiting for tracker
-entries and for a bypass slot, a held job released by the flag, a dependency
+entries and for a bypass slot, a held job started by the flag, a dependency
 failing a reserved append, a scale read failing the append after the next job
-was released, and an abort after reservation reported as committed.
+was started, and an abort after reservation reported as committed.
 
 Pipeline model
 --------------
@@ -145,7 +145,7 @@ Pipeline model contents
 
 One rule firing is one clock cycle. Its parameters are the inputs of that
 cycle: which read burst completes (one KV burst, one metadata read, or none),
-which write response returns, and whether the scheduler releases job 1, job 0
+which write response returns, and whether the scheduler starts job 1, job 0
 sends its source read, or job 2 sends its walker read. Everything else is
 computed from the state at the start of the cycle, so a tracker release made in
 cycle t is seen by checks from cycle t+1.
@@ -177,7 +177,7 @@ cycle t is seen by checks from cycle t+1.
        metadata queue and its slots.
    * - jobs
      - Job 0 has reserved scale pair P and line 16 before the first cycle and
-       writes both after its source returns. Job 1 is released later. Its
+       writes both after its source returns. Job 1 is started later. Its
        walker reads scale pair P, its KV stream reads line 16, and its append
        path reads scale pair P and then writes line 17. Job 2's walker read
        can arrive before or after job 1's.
@@ -259,7 +259,7 @@ architecture leaves a choice open.
 
 Scheduler and append-failed flag:
 
-#. The scheduler releases the next job of a sequence only after the older
+#. The scheduler starts the next job of a sequence only after the older
    job's append has its ranges in the write tracker, or after that append has
    failed.
 #. The append-failed flag of a sequence records the ring position of the oldest
@@ -271,7 +271,7 @@ Scheduler and append-failed flag:
    before any reservation of the failed job is released. A marked job issues no
    further read, drops its parked reads and its unsent writes, and its append
    fails.
-#. A held job of a sequence with a failed older append is released and ends
+#. A held job of a sequence with a failed older append is started and ends
    with the dependency status without reading KV data.
 #. An abort, a read error response in the fetch path or a bad scale from the
    walker fails the job's append if the job has not reserved. After the
@@ -371,7 +371,7 @@ line 16 and the scale pair of the page.
      - B is aborted while held, in each cycle of a window around A's
        reservation.
      - No assertion fires. A completes OK, B aborted and not committed. No
-       job is released out of ring order.
+       job is started out of ring order.
    * - KV priority starving metadata
      - KV bursts return at minimum latency so that a port's KV outstanding
        count stays below 4, while a walker or source read waits in the
@@ -390,7 +390,7 @@ adds the test given here, or names the existing test that covers it.
      - model result
      - stimulus
      - expected outcome
-   * - flag set after the release
+   * - flag set after the start
      - B reads line 16 after A's append failed
      - A opens the page and its source holds a NaN. B has reserved, and its
        scale read and line-16 read are parked.
@@ -419,7 +419,7 @@ adds the test given here, or names the existing test that covers it.
      - Covered by the tests for a source SLVERR and for an abort before and
        after reservation, each with a dependent job.
      - As those tests state.
-   * - flag without release of held jobs
+   * - flag without start of held jobs
      - deadlock
      - Covered by the abort-before-reservation test with a dependent job.
      - B ends with the dependency status, no hang.

@@ -236,8 +236,8 @@ The top level sets ``RESERVE_AT_ISSUE`` clear. The append path then receives the
 job on ``part_append`` before it can report the job on ``append_reserved`` or
 ``append_failed``.
 
-While ``rst_n`` is low, ``job_in.ready``, the partition ``valid`` outputs and
-``job_end.valid`` are held low. Reset empties the start queue, the issue stage and
+While ``rst_n`` is low, ``job_in.ready``, the partition ``valid`` outputs,
+``grant_walk.valid`` and ``job_end.valid`` are held low. Reset empties the start queue, the issue stage and
 the grant queue, and clears the retirement counts and every sequence flag.
 
 Results
@@ -292,12 +292,14 @@ seeds, one with ``RESERVE_AT_ISSUE`` set and one with it clear. Each has a
 reference model written from the rules above and runs the tests below. The bound
 checker ``bza_sched_chk`` asserts one end per job, at most four partitions in the
 fetch path, at most ``RELEASE_AHEAD`` partitions waiting for their grant, grants in
-release order with the released partition unchanged, retirements never above
-released partitions, the partition fields, and ``part_append`` valid exactly with
-the grant of the first partition of an append job. The
+release order with the released partition unchanged, a ``grant_walk`` pulse with
+the job of each grant in the next cycle, walker retirements never above released
+partitions and the other retirements never above granted partitions, the partition
+fields, and ``part_append`` valid exactly with the grant of the first partition of
+an append job. The
 append path model takes a job on ``part_append``, whose ``ready`` is withheld at
-random. A run stops with an error when no job is accepted, issued or ended for
-5,000 cycles while work is outstanding.
+random. A run stops with an error when no job is accepted, released, granted or
+ended for 5,000 cycles while work is outstanding.
 
 .. list-table::
    :header-rows: 1
