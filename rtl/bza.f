@@ -13,6 +13,7 @@ rtl/if/bza_prob_if.sv
 rtl/if/bza_query_if.sv
 rtl/if/bza_rd_if.sv
 rtl/if/bza_retire_if.sv
+rtl/if/bza_grant_if.sv
 rtl/if/bza_score_if.sv
 rtl/if/bza_track_if.sv
 rtl/if/bza_rsv_if.sv

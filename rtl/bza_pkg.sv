@@ -55,6 +55,9 @@ package bza_pkg;
   localparam int unsigned DESC_IDX_W = 16;
   localparam int unsigned FETCH_SLOTS = 4;
   localparam int unsigned FSLOT_W = $clog2(FETCH_SLOTS);
+  localparam int unsigned RELEASE_AHEAD = 4;
+  localparam int unsigned WALK_SLOTS = FETCH_SLOTS + RELEASE_AHEAD;
+  localparam int unsigned WSLOT_W = $clog2(WALK_SLOTS);
   localparam int unsigned COMPUTE_SLOTS = 2;
 
   // fetch path storage

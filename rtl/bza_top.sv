@@ -105,6 +105,7 @@ module bza_top
   bza_part_if part_walk ();
   bza_part_if part_query ();
   bza_part_if part_wb ();
+  bza_grant_if grant_walk ();
   bza_retire_if retire_walk ();
   bza_retire_if retire_query ();
   bza_retire_if retire_fetch ();
@@ -269,6 +270,7 @@ module bza_top
       .part_query(part_query),
       .part_wb(part_wb),
       .part_append(part_append),
+      .grant_walk(grant_walk),
       .retire_walk(retire_walk),
       .retire_query(retire_query),
       .retire_fetch(retire_fetch),
@@ -289,6 +291,7 @@ module bza_top
       .clk(clk),
       .rst_n(rst_n),
       .part(part_walk),
+      .grant(grant_walk),
       .blocks(blocks),
       .table_rd(meta[META_REQ_TABLE]),
       .scale_rd(meta[META_REQ_SCALE]),

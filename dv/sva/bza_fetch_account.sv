@@ -15,6 +15,7 @@ module bza_fetch_account
     input logic merge_credit,
     input logic merge_scale,
     input logic walk_busy,
+    input logic walk_grant,
     input logic walk_scale
 );
 
@@ -27,6 +28,7 @@ module bza_fetch_account
   localparam int STATE_CREDIT = 5;
   localparam int STATE_EMPTY = 6;
   localparam int STATE_HELD = 7;
+  localparam int STATE_GRANT = 8;
 
   import "DPI-C" function void bza_fetch_account(
     input int port,
@@ -41,7 +43,8 @@ module bza_fetch_account
       return (port_full[p] && port_meta[p]) ? STATE_META : STATE_OK;
     end
     if (!block_valid) begin
-      return !walk_busy ? STATE_EMPTY : walk_scale ? STATE_SCALE : STATE_WALK;
+      return !walk_busy ? STATE_EMPTY : walk_grant ? STATE_GRANT : walk_scale ? STATE_SCALE
+          : STATE_WALK;
     end
     if (track_held) begin
       return STATE_HELD;
@@ -88,6 +91,8 @@ bind bza_fetch bza_fetch_account u_account (
                   && !(u_merge.query_ok && (!u_merge.part_final || u_merge.drain_ok))),
     .merge_scale(u_merge.blk_valid && !u_merge.dead && u_merge.present && !u_merge.scale_here),
     .walk_busy(|bza_top.walker.slot_busy),
+    .walk_grant(bza_top.walker.slot_busy[bza_top.walker.u_out.out_slot_q]
+                && !bza_top.walker.slot_granted[bza_top.walker.u_out.out_slot_q]),
     .walk_scale(!bza_top.walker.u_xlate.space)
 );
 
@@ -155,9 +160,9 @@ bind bza_top bza_append_account u_append_account (
     .clk(clk),
     .rst_n(rst_n),
     .slot_valid(append.slot_valid),
-    .held(sched.u_issue.current_valid && !sched.u_issue.stop && sched.u_issue.append_first
-          && !sched.u_issue.append_ready && sched.u_issue.occupancy < FETCH_SLOTS
-          && sched.u_issue.walk_ready && sched.u_issue.query_ready && sched.u_issue.wb_ready),
+    .held(!sched.u_grant.empty && sched.u_grant.append_first && !sched.u_grant.append_ready
+          && sched.u_grant.occupancy < FETCH_SLOTS && sched.u_grant.query_ready
+          && sched.u_grant.wb_ready),
     .take(append.take_valid),
     .take_job(append.take_info.job),
     .take_len(append.part.part.job.len),

@@ -34,7 +34,8 @@ void report_ports(Bench &bench) {
 void report_account(const Bench &bench) {
   static const char *const kUses[kRUses] = {"KV beat", "meta beat", "stalled", "held", "idle"};
   static const char *const kStates[kFetchStates + 1] = {"issuing", "no slot", "meta limit", "no block", "scale wait",
-                                                        "credit", "no part", "tracker", "no report"};
+                                                        "credit", "no part", "tracker", "no grant",
+                                                        "no report"};
   PortStats total;
   for (int p = 0; p < kReadPorts; p++) {
     const PortStats &stats = bench.axi.stats(p);

@@ -9,10 +9,11 @@ module bza_sched
 
     bza_job_if.sink job_in,
 
-    bza_part_if.source part_walk,
-    bza_part_if.source part_query,
-    bza_part_if.source part_wb,
-    bza_part_if.source part_append,
+    bza_part_if.source  part_walk,
+    bza_part_if.source  part_query,
+    bza_part_if.source  part_wb,
+    bza_part_if.source  part_append,
+    bza_grant_if.source grant_walk,
 
     bza_retire_if.sink retire_walk,
     bza_retire_if.sink retire_query,
@@ -78,10 +79,15 @@ module bza_sched
 
   logic issue_release_valid;
   logic [JOB_W-1:0] issue_release_job;
+  logic grant_release_valid;
+  logic [JOB_W-1:0] grant_release_job;
 
-  logic part_valid;
-  logic part_append_valid;
-  part_t part;
+  logic release_valid;
+  part_t release_part;
+  logic grant_full;
+  logic grant_valid;
+  logic grant_append_valid;
+  part_t grant_part;
   logic issue_fire;
   logic issue_first;
   logic [JOB_W-1:0] issue_job;
@@ -157,6 +163,8 @@ module bza_sched
       .flag_clear_seq     (seq_clear_seq),
       .issue_release_valid(issue_release_valid),
       .issue_release_job  (issue_release_job),
+      .grant_release_valid(grant_release_valid),
+      .grant_release_job  (grant_release_job),
       .reserved_valid     (reserved_valid),
       .reserved_job       (reserved_job),
       .failed_valid       (failed_valid),
@@ -174,8 +182,7 @@ module bza_sched
   );
 
   bza_sched_issue #(
-      .FLAG_SETS       (FLAG_SETS),
-      .RESERVE_AT_ISSUE(RESERVE_AT_ISSUE)
+      .FLAG_SETS(FLAG_SETS)
   ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -189,14 +196,10 @@ module bza_sched
       .flag_set_seq    (flag_set_seq),
       .flag_clear_valid(seq_clear_valid),
       .flag_clear_seq  (seq_clear_seq),
-      .fetch_retire    (retire_valid[RETIRE_FETCH]),
       .walk_ready      (part_walk.ready),
-      .query_ready     (part_query.ready),
-      .wb_ready        (part_wb.ready),
-      .append_ready    (part_append.ready),
-      .part_valid      (part_valid),
-      .append_valid    (part_append_valid),
-      .part            (part),
+      .grant_room      (!grant_full),
+      .part_valid      (release_valid),
+      .part            (release_part),
       .fire            (issue_fire),
       .fire_first      (issue_first),
       .current_job     (issue_job),
@@ -231,13 +234,34 @@ module bza_sched
       .end_status           (job_end.status)
   );
 
-  assign part_walk.valid = part_valid;
-  assign part_walk.part = part;
-  assign part_query.valid = part_valid;
-  assign part_query.part = part;
-  assign part_wb.valid = part_valid;
-  assign part_wb.part = part;
-  assign part_append.valid = part_append_valid;
-  assign part_append.part = part;
+  bza_sched_grant #(
+      .RESERVE_AT_ISSUE(RESERVE_AT_ISSUE)
+  ) u_grant (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (release_valid),
+      .in_part      (release_part),
+      .full         (grant_full),
+      .fetch_retire (retire_valid[RETIRE_FETCH]),
+      .query_ready  (part_query.ready),
+      .wb_ready     (part_wb.ready),
+      .append_ready (part_append.ready),
+      .part_valid   (grant_valid),
+      .append_valid (grant_append_valid),
+      .part         (grant_part),
+      .grant_valid  (grant_walk.valid),
+      .grant_job    (grant_walk.job),
+      .release_valid(grant_release_valid),
+      .release_job  (grant_release_job)
+  );
+
+  assign part_walk.valid = release_valid;
+  assign part_walk.part = release_part;
+  assign part_query.valid = grant_valid;
+  assign part_query.part = grant_part;
+  assign part_wb.valid = grant_valid;
+  assign part_wb.part = grant_part;
+  assign part_append.valid = grant_append_valid;
+  assign part_append.part = grant_part;
 
 endmodule

@@ -24,6 +24,9 @@ module bza_sched_chk
     input logic  append_ready,
     input part_t append_part,
 
+    input logic             grant_valid,
+    input logic [JOB_W-1:0] grant_job,
+
     input logic [RETIRE_UNITS-1:0]            retire_valid,
     input logic [RETIRE_UNITS-1:0][JOB_W-1:0] retire_job,
 
@@ -36,27 +39,43 @@ module bza_sched_chk
 
   localparam int unsigned COUNT_W = PART_CNT_W + 1;
   localparam int unsigned OCCUPANCY_W = $clog2(FETCH_SLOTS + 1) + 1;
+  localparam int unsigned WAIT_W = $clog2(RELEASE_AHEAD + 1) + 1;
+  localparam int unsigned RETIRE_WALK = 0;
 
   logic [NUM_JOBS-1:0] present;
   logic [COUNT_W-1:0] issued[NUM_JOBS];
+  logic [COUNT_W-1:0] granted[NUM_JOBS];
   logic [COUNT_W-1:0] retired[RETIRE_UNITS][NUM_JOBS];
   logic [OCCUPANCY_W-1:0] occupancy;
+  logic [WAIT_W-1:0] waiting;
   logic [FSLOT_W-1:0] fslot;
+  localparam int unsigned SHADOW_W = $clog2(RELEASE_AHEAD);
+  part_t released[RELEASE_AHEAD];
+  logic [SHADOW_W-1:0] released_wr;
+  logic [SHADOW_W-1:0] released_rd;
+  part_t oldest;
 
   logic accept;
   logic issue;
   logic [JOB_W-1:0] issue_job;
+  logic grant;
+  logic [JOB_W-1:0] grant_part_job;
   logic [RETIRE_UNITS-1:0] retire_within;
   logic end_retired;
 
   assign accept = job_valid && job_ready;
   assign issue = walk_valid && walk_ready;
   assign issue_job = walk_part.job.job;
+  assign grant = query_valid && query_ready;
+  assign grant_part_job = query_part.job.job;
+  assign oldest = released[released_rd];
 
+  // the walker retires released partitions, the other units granted ones
   always_comb begin
     end_retired = 1'b1;
     for (int u = 0; u < RETIRE_UNITS; u++) begin
-      retire_within[u] = retired[u][retire_job[u]] < issued[retire_job[u]];
+      retire_within[u] = (u == RETIRE_WALK) ? retired[u][retire_job[u]] < issued[retire_job[u]]
+          : retired[u][retire_job[u]] < granted[retire_job[u]];
       if (retired[u][end_job] != issued[end_job]) end_retired = 1'b0;
     end
   end
@@ -64,11 +83,15 @@ module bza_sched_chk
   // shadow counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      present   <= '0;
-      occupancy <= '0;
-      fslot     <= '0;
+      present     <= '0;
+      occupancy   <= '0;
+      waiting     <= '0;
+      fslot       <= '0;
+      released_wr <= '0;
+      released_rd <= '0;
       for (int j = 0; j < NUM_JOBS; j++) begin
-        issued[j] <= '0;
+        issued[j]  <= '0;
+        granted[j] <= '0;
         for (int u = 0; u < RETIRE_UNITS; u++) retired[u][j] <= '0;
       end
     end else begin
@@ -76,16 +99,26 @@ module bza_sched_chk
       if (accept) begin
         present[job.job] <= 1'b1;
         issued[job.job]  <= '0;
+        granted[job.job] <= '0;
         for (int u = 0; u < RETIRE_UNITS; u++) retired[u][job.job] <= '0;
       end
       if (issue) begin
         issued[issue_job] <= issued[issue_job] + COUNT_W'(1);
         fslot <= fslot + FSLOT_W'(1);
       end
+      if (grant) begin
+        granted[grant_part_job] <= granted[grant_part_job] + COUNT_W'(1);
+      end
+      if (grant) released_rd <= released_rd + SHADOW_W'(1);
+      if (issue) begin
+        released[released_wr] <= walk_part;
+        released_wr <= released_wr + SHADOW_W'(1);
+      end
       for (int u = 0; u < RETIRE_UNITS; u++) begin
         if (retire_valid[u]) retired[u][retire_job[u]] <= retired[u][retire_job[u]] + COUNT_W'(1);
       end
-      occupancy <= occupancy + OCCUPANCY_W'(issue) - OCCUPANCY_W'(retire_valid[RETIRE_FETCH]);
+      occupancy <= occupancy + OCCUPANCY_W'(grant) - OCCUPANCY_W'(retire_valid[RETIRE_FETCH]);
+      waiting   <= waiting + WAIT_W'(issue) - WAIT_W'(grant);
     end
   end
 
@@ -103,16 +136,9 @@ module bza_sched_chk
       && job.cfg.part_len[3:0] == '0 && job.cfg.part_len != '0
       && job.cfg.part_len <= LEN_W'(MAX_CONTEXT));
 
-  // partition issue
-  a_part_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid == query_valid && walk_valid == wb_valid);
-  a_part_all_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid |-> walk_ready && query_ready && wb_ready);
-  a_part_same :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid |-> walk_part == query_part && walk_part == wb_part);
+  // release
+  a_release_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> walk_ready);
   a_part_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_valid |-> present[issue_job] && !job_kill[issue_job]);
@@ -126,20 +152,39 @@ module bza_sched_chk
       && LEN_W'(walk_part.first) + walk_part.tokens <= walk_part.job.len
       && walk_part.last == (LEN_W'(walk_part.first) + walk_part.tokens == walk_part.job.len));
 
-  // append channel, first partition of an append job only
+  // grant, in release order and with the released partition
+  a_grant_together :
+  assert property (@(posedge clk) disable iff (!rst_n) query_valid == wb_valid);
+  a_grant_all_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) query_valid |-> query_ready && wb_ready);
+  a_grant_same :
+  assert property (@(posedge clk) disable iff (!rst_n) query_valid |-> query_part == wb_part);
+  a_grant_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      query_valid |-> waiting != '0 && query_part == oldest);
+  a_grant_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting <= WAIT_W'(RELEASE_AHEAD));
+  a_grant_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |=> grant_valid && grant_job == $past(
+      grant_part_job
+  ));
+  a_grant_pulse_only :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> $past(grant));
+
+  // append channel, first partition of an append job only, at its grant
   a_append_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      append_valid |-> walk_valid && append_ready && append_part == walk_part);
+      append_valid |-> query_valid && append_ready && append_part == query_part);
   a_append_every :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid |-> append_valid == (walk_part.job.append && walk_part.index == '0));
+      query_valid |-> append_valid == (query_part.job.append && query_part.index == '0));
 
   // fetch path
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OCCUPANCY_W'(FETCH_SLOTS));
   a_fetch_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire_valid[RETIRE_FETCH] |-> occupancy != '0 || issue);
+      retire_valid[RETIRE_FETCH] |-> occupancy != '0 || grant);
 
   // retirement
   for (genvar u = 0; u < RETIRE_UNITS; u++) begin : g_retire
@@ -180,6 +225,8 @@ bind bza_sched bza_sched_chk u_chk (
     .append_valid(part_append.valid),
     .append_ready(part_append.ready),
     .append_part (part_append.part),
+    .grant_valid (grant_walk.valid),
+    .grant_job   (grant_walk.job),
     .retire_valid({retire_wb.valid, retire_fetch.valid, retire_query.valid, retire_walk.valid}),
     .retire_job  ({retire_wb.job, retire_fetch.job, retire_query.job, retire_walk.job}),
     .end_valid   (job_end.valid),

@@ -1,8 +1,7 @@
 module bza_sched_issue
   import bza_pkg::*;
 #(
-    parameter int unsigned FLAG_SETS = 3,
-    parameter bit RESERVE_AT_ISSUE = 1'b1
+    parameter int unsigned FLAG_SETS = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,14 +19,9 @@ module bza_sched_issue
     input logic                            flag_clear_valid,
     input logic [    SEQ_W-1:0]            flag_clear_seq,
 
-    input logic fetch_retire,
-
     input  logic  walk_ready,
-    input  logic  query_ready,
-    input  logic  wb_ready,
-    input  logic  append_ready,
+    input  logic  grant_room,
     output logic  part_valid,
-    output logic  append_valid,
     output part_t part,
 
     output logic             fire,
@@ -44,8 +38,6 @@ module bza_sched_issue
     output logic [JOB_W-1:0] release_job
 );
 
-  localparam int unsigned OCCUPANCY_W = $clog2(FETCH_SLOTS + 1);
-
   logic current_valid;
   job_t job;
   logic [PART_CNT_W-1:0] count;
@@ -58,22 +50,16 @@ module bza_sched_issue
   logic failed_next;
 
   logic [FSLOT_W-1:0] fslot;
-  logic [OCCUPANCY_W-1:0] occupancy;
 
   logic killed;
   logic stop;
   logic [LEN_W-1:0] left_next;
 
   assign killed = job_kill[job.job];
-  assign stop   = current_valid && (killed || (failed && !started));
+  assign stop = current_valid && (killed || (failed && !started));
 
-  // the append path takes the first partition of an append job with the other three
-  logic append_first;
-
-  assign append_first = job.append && !started;
-  assign part_valid = rst_n && current_valid && !stop && occupancy < OCCUPANCY_W'(FETCH_SLOTS)
-      && walk_ready && query_ready && wb_ready && (append_ready || !append_first);
-  assign append_valid = part_valid && append_first;
+  // release to the walker, ahead of the fetch path
+  assign part_valid = rst_n && current_valid && !stop && walk_ready && grant_room;
   assign fire = part_valid;
   assign fire_first = fire && !started;
 
@@ -95,8 +81,8 @@ module bza_sched_issue
   assign drop_append = job.append;
   assign drop_dependency = failed;
 
-  assign release_valid = current_valid && job.append
-      && (drop_valid || (RESERVE_AT_ISSUE && fire_first));
+  // a held append leaves the start queue here only when it is dropped unreleased
+  assign release_valid = current_valid && job.append && drop_valid;
   assign release_job = job.job;
 
   bza_sched_flag_next #(
@@ -146,14 +132,12 @@ module bza_sched_issue
     end
   end
 
-  // fetch slots
+  // fetch slots, numbered at release because every released partition is granted in order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fslot     <= '0;
-      occupancy <= '0;
-    end else begin
-      if (fire) fslot <= fslot + FSLOT_W'(1);
-      occupancy <= occupancy + OCCUPANCY_W'(fire) - OCCUPANCY_W'(fetch_retire);
+      fslot <= '0;
+    end else if (fire) begin
+      fslot <= fslot + FSLOT_W'(1);
     end
   end
 

@@ -24,6 +24,8 @@ module bza_sched_queue
 
     input logic             issue_release_valid,
     input logic [JOB_W-1:0] issue_release_job,
+    input logic             grant_release_valid,
+    input logic [JOB_W-1:0] grant_release_job,
     input logic             reserved_valid,
     input logic [JOB_W-1:0] reserved_job,
     input logic             failed_valid,
@@ -123,6 +125,7 @@ module bza_sched_queue
     for (int i = 0; i < DEPTH; i++) begin
       release_hit[i] = entry_state[i] == ENTRY_HOLD
           && ((issue_release_valid && issue_release_job == entry_job[i].job)
+           || (grant_release_valid && grant_release_job == entry_job[i].job)
            || (!RESERVE_AT_ISSUE && reserved_valid && reserved_job == entry_job[i].job)
            || (failed_valid && failed_job == entry_job[i].job));
       leaving[i] = drop_pick[i] || (start_pick[i] && !entry_job[i].append) || release_hit[i];

@@ -8,18 +8,19 @@ module bza_walk_out
     input logic  push_valid,
     input pend_t push_entry,
 
-    input logic [FETCH_SLOTS-1:0] slot_busy,
-    input logic [FETCH_SLOTS-1:0] slot_ended,
-    input logic [FETCH_SLOTS-1:0] slot_closed,
-    input logic [FETCH_SLOTS-1:0] slot_killed,
-    input logic [JOB_W-1:0] slot_job[FETCH_SLOTS],
-    input logic [FSLOT_W-1:0] slot_part_fslot[FETCH_SLOTS],
-    input logic [LEN_W-1:0] slot_mask_base[FETCH_SLOTS],
-    input logic [QTOK_W-1:0] slot_qtok[FETCH_SLOTS],
-    output logic [FETCH_SLOTS-1:0] ended_set,
-    output logic [FETCH_SLOTS-1:0] closed_set,
+    input logic [WALK_SLOTS-1:0] slot_busy,
+    input logic [WALK_SLOTS-1:0] slot_granted,
+    input logic [WALK_SLOTS-1:0] slot_ended,
+    input logic [WALK_SLOTS-1:0] slot_closed,
+    input logic [WALK_SLOTS-1:0] slot_killed,
+    input logic [JOB_W-1:0] slot_job[WALK_SLOTS],
+    input logic [FSLOT_W-1:0] slot_part_fslot[WALK_SLOTS],
+    input logic [LEN_W-1:0] slot_mask_base[WALK_SLOTS],
+    input logic [QTOK_W-1:0] slot_qtok[WALK_SLOTS],
+    output logic [WALK_SLOTS-1:0] ended_set,
+    output logic [WALK_SLOTS-1:0] closed_set,
     output logic pop_valid,
-    output logic [FSLOT_W-1:0] pop_slot,
+    output logic [WSLOT_W-1:0] pop_slot,
 
     bza_rd_if.requester scale_rd,
     bza_block_if.source blocks,
@@ -55,7 +56,7 @@ module bza_walk_out
   // scale-pair requests
   logic [PEND_W-1:0] req_index;
   logic req_pending;
-  logic [FSLOT_W-1:0] req_slot;
+  logic [WSLOT_W-1:0] req_slot;
   logic need_read;
   logic request_free;
   logic request_load;
@@ -115,10 +116,10 @@ module bza_walk_out
   logic out_free;
   logic close_due;
   logic deliver;
-  logic [FSLOT_W-1:0] out_slot_q;
+  logic [WSLOT_W-1:0] out_slot_q;
   logic out_entry_q;
   logic [PEND_W-1:0] out_entry_index_q;
-  logic [FSLOT_W-1:0] record_slot_q;
+  logic [WSLOT_W-1:0] record_slot_q;
   logic taken;
 
   assign out_index = out_ptr[PEND_W-1:0];
@@ -132,8 +133,9 @@ module bza_walk_out
   assign close_due = slot_busy[out_slot_q] && slot_ended[out_slot_q] && !slot_closed[out_slot_q]
       && !(blocks.valid && blocks.block.last && record_slot_q == out_slot_q);
 
-  assign deliver = out_pending && out_head.status == WS_OK && !slot_ended[out_head.slot] &&
-      !slot_killed[out_head.slot] && !close_due && out_free;
+  // a record leaves only once its partition has a fetch slot
+  assign deliver = out_pending && out_head.status == WS_OK && slot_granted[out_head.slot] &&
+      !slot_ended[out_head.slot] && !slot_killed[out_head.slot] && !close_due && out_free;
 
   // retirement in block order
   logic [PEND_W-1:0] head_index;
@@ -141,7 +143,7 @@ module bza_walk_out
   pend_t head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic head_pending;
-  logic [FSLOT_W-1:0] head_slot;
+  logic [WSLOT_W-1:0] head_slot;
   logic head_done;
   logic head_sent;
   logic head_kill;
@@ -171,10 +173,11 @@ module bza_walk_out
   assign scale_fault = head_bad && !slot_ended[head_slot] && !slot_killed[head_slot];
 
   assign drop = at_out && head_pending && !head_sent && slot_ended[head_slot] && head_done;
-  assign end_kill = at_out && head_pending && !head_sent && !slot_ended[head_slot] &&
-      head_kill && !close_due && out_free;
-  assign end_table = at_out && head_pending && !head_sent && !slot_ended[head_slot] &&
-      !head_kill && head_done && head_bad && !close_due && out_free && err_free;
+  assign end_kill = at_out && head_pending && !head_sent && slot_granted[head_slot] &&
+      !slot_ended[head_slot] && head_kill && !close_due && out_free;
+  assign end_table = at_out && head_pending && !head_sent && slot_granted[head_slot] &&
+      !slot_ended[head_slot] && !head_kill && head_done && head_bad && !close_due && out_free &&
+      err_free;
   assign close = close_due && out_free;
   assign end_fault = end_table || close;
 
@@ -270,7 +273,7 @@ module bza_walk_out
 
   // block records
   logic load;
-  logic [FSLOT_W-1:0] load_slot;
+  logic [WSLOT_W-1:0] load_slot;
 
   assign load = deliver || end_kill || end_fault;
   assign load_slot = close ? out_slot_q : deliver ? out_head.slot : head_slot;

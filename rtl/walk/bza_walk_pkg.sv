@@ -2,7 +2,7 @@ package bza_walk_pkg;
   import bza_pkg::*;
 
   // translation cache geometry
-  localparam int unsigned SLOT_LINES = TC_LINES / FETCH_SLOTS;
+  localparam int unsigned SLOT_LINES = TC_LINES / WALK_SLOTS;
   localparam int unsigned RING_W = $clog2(SLOT_LINES);
   localparam int unsigned TC_INDEX_W = $clog2(TC_LINES);
   localparam int unsigned ENTRY_W = 32;
@@ -14,8 +14,9 @@ package bza_walk_pkg;
   localparam int unsigned TABLE_TAGS = 16;
   localparam int unsigned TABLE_OUT_W = 3;
 
-  // pending block buffer, deep enough to cover the scale-pair latency
-  localparam int unsigned PEND_DEPTH = 16;
+  // pending block buffer, deep enough to cover the scale-pair latency and to hold the
+  // blocks of partitions that wait for their grant
+  localparam int unsigned PEND_DEPTH = 32;
   localparam int unsigned PEND_W = $clog2(PEND_DEPTH);
 
   localparam int unsigned PAGE_W = 32;
@@ -31,7 +32,7 @@ package bza_walk_pkg;
 
   // one translated block on its way to the pending buffer
   typedef struct packed {
-    logic [FSLOT_W-1:0] slot;
+    logic [WSLOT_W-1:0] slot;
     walk_status_e       status;
     logic               bypass;
     logic               last;

@@ -5,19 +5,19 @@ module bza_walk_prefetch
     input logic clk,
     input logic rst_n,
 
-    input logic [FETCH_SLOTS-1:0] slot_alloc,
-    input logic [FETCH_SLOTS-1:0] slot_invalidate,
-    input logic [FETCH_SLOTS-1:0] slot_ready,
-    input logic [FETCH_SLOTS-1:0] slot_tdone,
-    input logic [FETCH_SLOTS-1:0] slot_ended,
-    input logic [FETCH_SLOTS-1:0] slot_killed,
-    input logic [JOB_W-1:0] slot_job[FETCH_SLOTS],
-    input logic [LINE_ADDR_W-1:0] slot_line_base[FETCH_SLOTS],
-    input logic [LINE_CNT_W-1:0] slot_lines[FETCH_SLOTS],
-    output logic [TABLE_OUT_W-1:0] table_out[FETCH_SLOTS],
+    input logic [WALK_SLOTS-1:0] slot_alloc,
+    input logic [WALK_SLOTS-1:0] slot_invalidate,
+    input logic [WALK_SLOTS-1:0] slot_ready,
+    input logic [WALK_SLOTS-1:0] slot_tdone,
+    input logic [WALK_SLOTS-1:0] slot_ended,
+    input logic [WALK_SLOTS-1:0] slot_killed,
+    input logic [JOB_W-1:0] slot_job[WALK_SLOTS],
+    input logic [LINE_ADDR_W-1:0] slot_line_base[WALK_SLOTS],
+    input logic [LINE_CNT_W-1:0] slot_lines[WALK_SLOTS],
+    output logic [TABLE_OUT_W-1:0] table_out[WALK_SLOTS],
 
     input logic xlate_active,
-    input logic [FSLOT_W-1:0] xlate_slot,
+    input logic [WSLOT_W-1:0] xlate_slot,
     input logic [LINE_CNT_W-1:0] xlate_k,
     input logic [LINE_ADDR_W-1:0] lookup_line,
     output logic lookup_hit,
@@ -40,16 +40,19 @@ module bza_walk_prefetch
   logic [LINE_ADDR_W-1:0] tag_line[TC_LINES];
 
   // per-slot fill position, in lines from the partition's first line
-  logic [LINE_CNT_W-1:0] fill_k[FETCH_SLOTS];
+  logic [LINE_CNT_W-1:0] fill_k[WALK_SLOTS];
 
   // outstanding table reads, answered in request order
   logic [TC_INDEX_W-1:0] pending_index[TABLE_TAGS];
   logic [TAG_PTR_W-1:0] pending_wr;
   logic [TAG_PTR_W-1:0] pending_rd;
 
-  logic [FETCH_SLOTS-1:0] want;
+  logic [TAG_PTR_W-1:0] tags_out;
+  logic tag_free;
+  logic tag_spare;
+  logic [WALK_SLOTS-1:0] want;
   logic pick_valid;
-  logic [FSLOT_W-1:0] pick;
+  logic [WSLOT_W-1:0] pick;
   logic [LINE_ADDR_W-1:0] request_line;
   logic request_free;
   logic request_load;
@@ -64,26 +67,33 @@ module bza_walk_prefetch
       (tag_job[lookup_index] == slot_job[xlate_slot]) && (tag_line[lookup_index] == lookup_line);
   assign lookup_err = tag_err[lookup_index];
 
+  // The slot being translated may use every tag. The others leave enough for its line in use
+  // and the lines ahead of it, so that reads for later partitions never stall it.
+  assign tags_out = pending_wr - pending_rd;
+  assign tag_free = tags_out < TAG_PTR_W'(TABLE_TAGS);
+  assign tag_spare = tags_out < TAG_PTR_W'(TABLE_TAGS - PREFETCH_AHEAD - 1);
+
   // fill window and next line per slot
-  logic [LINE_ADDR_W-1:0] next_line[FETCH_SLOTS];
+  logic [LINE_ADDR_W-1:0] next_line[WALK_SLOTS];
 
   always_comb begin
-    for (int s = 0; s < FETCH_SLOTS; s++) begin
+    for (int s = 0; s < WALK_SLOTS; s++) begin
       logic [LINE_CNT_W:0] window_end;
       next_line[s] = slot_line_base[s] + LINE_ADDR_W'(fill_k[s]);
-      window_end = (xlate_active && xlate_slot == FSLOT_W'(s)) ?
+      window_end = (xlate_active && xlate_slot == WSLOT_W'(s)) ?
           {1'b0, xlate_k} + (LINE_CNT_W + 1)'(PREFETCH_AHEAD) : (LINE_CNT_W + 1)'(PREFETCH_AHEAD);
       want[s] = slot_ready[s] && !slot_tdone[s] && !slot_ended[s] && !slot_killed[s] &&
-          (fill_k[s] < slot_lines[s]) && ({1'b0, fill_k[s]} <= window_end);
+          (fill_k[s] < slot_lines[s]) && ({1'b0, fill_k[s]} <= window_end) &&
+          (xlate_slot == WSLOT_W'(s) ? tag_free : tag_spare);
     end
   end
 
   // the translate slot first, then the slots behind it in issue order
   always_comb begin
     pick = xlate_slot;
-    for (int i = FETCH_SLOTS - 1; i >= 0; i--) begin
-      logic [FSLOT_W-1:0] s;
-      s = xlate_slot + FSLOT_W'(i);
+    for (int i = WALK_SLOTS - 1; i >= 0; i--) begin
+      logic [WSLOT_W-1:0] s;
+      s = xlate_slot + WSLOT_W'(i);
       if (want[s]) begin
         pick = s;
       end
@@ -145,16 +155,16 @@ module bza_walk_prefetch
   // fill counters and outstanding reads per slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < FETCH_SLOTS; s++) begin
+      for (int s = 0; s < WALK_SLOTS; s++) begin
         fill_k[s] <= '0;
         table_out[s] <= '0;
       end
     end else begin
-      for (int s = 0; s < FETCH_SLOTS; s++) begin
+      for (int s = 0; s < WALK_SLOTS; s++) begin
         logic issued;
         logic answered;
-        issued   = request_load && pick == FSLOT_W'(s);
-        answered = response_take && response_index[TC_INDEX_W-1-:FSLOT_W] == FSLOT_W'(s);
+        issued   = request_load && pick == WSLOT_W'(s);
+        answered = response_take && response_index[TC_INDEX_W-1-:WSLOT_W] == WSLOT_W'(s);
         if (slot_alloc[s]) begin
           fill_k[s] <= '0;
         end else if (issued) begin
@@ -171,7 +181,7 @@ module bza_walk_prefetch
       tag_valid  <= '0;
       tag_filled <= '0;
     end else begin
-      for (int s = 0; s < FETCH_SLOTS; s++) begin
+      for (int s = 0; s < WALK_SLOTS; s++) begin
         if (slot_invalidate[s]) begin
           tag_valid[s*SLOT_LINES+:SLOT_LINES] <= '0;
         end

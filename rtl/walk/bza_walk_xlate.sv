@@ -5,23 +5,23 @@ module bza_walk_xlate
     input logic clk,
     input logic rst_n,
 
-    input logic [FETCH_SLOTS-1:0] slot_ready,
-    input logic [FETCH_SLOTS-1:0] slot_tdone,
-    input logic [FETCH_SLOTS-1:0] slot_ended,
-    input logic [FETCH_SLOTS-1:0] slot_killed,
-    input logic [POS_W-1:0] slot_first[FETCH_SLOTS],
-    input logic [LEN_W-1:0] slot_mem_tokens[FETCH_SLOTS],
-    input logic [LEN_W-1:0] slot_bypass_tokens[FETCH_SLOTS],
-    input logic [LINE_ADDR_W-1:0] slot_line_base[FETCH_SLOTS],
-    input logic [HEAD_W-1:0] slot_kv_head[FETCH_SLOTS],
-    input logic [HEADS_M1_W-1:0] slot_heads_m1[FETCH_SLOTS],
-    input logic [31:0] slot_pool_pages[FETCH_SLOTS],
-    input logic [ADDR_W-1:0] slot_pool_base[FETCH_SLOTS],
-    input logic [ADDR_W-1:0] slot_scale_base[FETCH_SLOTS],
-    output logic [FETCH_SLOTS-1:0] tdone_set,
+    input logic [WALK_SLOTS-1:0] slot_ready,
+    input logic [WALK_SLOTS-1:0] slot_tdone,
+    input logic [WALK_SLOTS-1:0] slot_ended,
+    input logic [WALK_SLOTS-1:0] slot_killed,
+    input logic [POS_W-1:0] slot_first[WALK_SLOTS],
+    input logic [LEN_W-1:0] slot_mem_tokens[WALK_SLOTS],
+    input logic [LEN_W-1:0] slot_bypass_tokens[WALK_SLOTS],
+    input logic [LINE_ADDR_W-1:0] slot_line_base[WALK_SLOTS],
+    input logic [HEAD_W-1:0] slot_kv_head[WALK_SLOTS],
+    input logic [HEADS_M1_W-1:0] slot_heads_m1[WALK_SLOTS],
+    input logic [31:0] slot_pool_pages[WALK_SLOTS],
+    input logic [ADDR_W-1:0] slot_pool_base[WALK_SLOTS],
+    input logic [ADDR_W-1:0] slot_scale_base[WALK_SLOTS],
+    output logic [WALK_SLOTS-1:0] tdone_set,
 
     output logic xlate_active,
-    output logic [FSLOT_W-1:0] xlate_slot,
+    output logic [WSLOT_W-1:0] xlate_slot,
     output logic [LINE_CNT_W-1:0] xlate_k,
     output logic [LINE_ADDR_W-1:0] lookup_line,
     input logic lookup_hit,
@@ -32,7 +32,7 @@ module bza_walk_xlate
     input logic [AXI_DATA_W-1:0] ram_rd_data,
 
     output logic issue_valid,
-    output logic [FSLOT_W-1:0] issue_slot,
+    output logic [WSLOT_W-1:0] issue_slot,
     input logic pop_valid,
     output logic push_valid,
     output pend_t push_entry
@@ -40,7 +40,7 @@ module bza_walk_xlate
 
   // walk position of the active slot
   logic active;
-  logic [FSLOT_W-1:0] slot;
+  logic [WSLOT_W-1:0] slot;
   logic [POS_W-1:0] pos;
   logic [LEN_W-1:0] left;
   logic in_bypass;
@@ -143,7 +143,7 @@ module bza_walk_xlate
   logic s1_valid;
   logic s1_bypass;
   walk_status_e s1_status;
-  logic [FSLOT_W-1:0] s1_slot;
+  logic [WSLOT_W-1:0] s1_slot;
   logic s1_last;
   logic [POS_W-1:0] s1_pos;
   logic [3:0] s1_offset;
@@ -185,7 +185,7 @@ module bza_walk_xlate
   logic s2_valid;
   logic s2_bypass;
   walk_status_e s2_status;
-  logic [FSLOT_W-1:0] s2_slot;
+  logic [WSLOT_W-1:0] s2_slot;
   logic s2_last;
   logic [POS_W-1:0] s2_pos;
   logic [3:0] s2_offset;
@@ -226,7 +226,7 @@ module bza_walk_xlate
   logic s3_valid;
   logic s3_bypass;
   walk_status_e s3_status;
-  logic [FSLOT_W-1:0] s3_slot;
+  logic [WSLOT_W-1:0] s3_slot;
   logic s3_last;
   logic [POS_W-1:0] s3_pos;
   logic [3:0] s3_offset;

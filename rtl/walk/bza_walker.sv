@@ -5,6 +5,7 @@ module bza_walker
     input logic clk,
     input logic rst_n,
     bza_part_if.sink part,
+    bza_grant_if.sink grant,
     bza_block_if.source blocks,
     bza_rd_if.requester table_rd,
     bza_rd_if.requester scale_rd,
@@ -13,47 +14,49 @@ module bza_walker
     input logic [NUM_JOBS-1:0] job_kill
 );
 
-  // fetch slots, filled and retired in partition order
-  logic [FETCH_SLOTS-1:0] slot_busy;
-  logic [FETCH_SLOTS-1:0] slot_ready;
-  logic [FETCH_SLOTS-1:0] slot_tdone;
-  logic [FETCH_SLOTS-1:0] slot_ended;
-  logic [FETCH_SLOTS-1:0] slot_closed;
-  logic [FETCH_SLOTS-1:0] slot_killed;
-  logic [JOB_W-1:0] slot_job[FETCH_SLOTS];
-  logic [FSLOT_W-1:0] slot_part_fslot[FETCH_SLOTS];
-  logic [HEAD_W-1:0] slot_kv_head[FETCH_SLOTS];
-  logic [HEADS_M1_W-1:0] slot_heads_m1[FETCH_SLOTS];
-  logic [31:0] slot_pool_pages[FETCH_SLOTS];
-  logic [ADDR_W-1:0] slot_pool_base[FETCH_SLOTS];
-  logic [ADDR_W-1:0] slot_scale_base[FETCH_SLOTS];
-  logic [QTOK_W-1:0] slot_qtok[FETCH_SLOTS];
-  logic [POS_W-1:0] slot_first[FETCH_SLOTS];
-  logic [LEN_W-1:0] slot_mem_tokens[FETCH_SLOTS];
-  logic [LEN_W-1:0] slot_bypass_tokens[FETCH_SLOTS];
-  logic [LEN_W-1:0] slot_mask_base[FETCH_SLOTS];
-  logic [LINE_ADDR_W-1:0] slot_line_base[FETCH_SLOTS];
-  logic [LINE_CNT_W-1:0] slot_lines[FETCH_SLOTS];
-  logic [PEND_W:0] slot_pending[FETCH_SLOTS];
-  logic [TABLE_OUT_W-1:0] table_out[FETCH_SLOTS];
+  // walker slots, filled, granted and retired in partition order
+  logic [WALK_SLOTS-1:0] slot_busy;
+  logic [WALK_SLOTS-1:0] slot_granted;
+  logic [WALK_SLOTS-1:0] slot_ready;
+  logic [WALK_SLOTS-1:0] slot_tdone;
+  logic [WALK_SLOTS-1:0] slot_ended;
+  logic [WALK_SLOTS-1:0] slot_closed;
+  logic [WALK_SLOTS-1:0] slot_killed;
+  logic [JOB_W-1:0] slot_job[WALK_SLOTS];
+  logic [FSLOT_W-1:0] slot_part_fslot[WALK_SLOTS];
+  logic [HEAD_W-1:0] slot_kv_head[WALK_SLOTS];
+  logic [HEADS_M1_W-1:0] slot_heads_m1[WALK_SLOTS];
+  logic [31:0] slot_pool_pages[WALK_SLOTS];
+  logic [ADDR_W-1:0] slot_pool_base[WALK_SLOTS];
+  logic [ADDR_W-1:0] slot_scale_base[WALK_SLOTS];
+  logic [QTOK_W-1:0] slot_qtok[WALK_SLOTS];
+  logic [POS_W-1:0] slot_first[WALK_SLOTS];
+  logic [LEN_W-1:0] slot_mem_tokens[WALK_SLOTS];
+  logic [LEN_W-1:0] slot_bypass_tokens[WALK_SLOTS];
+  logic [LEN_W-1:0] slot_mask_base[WALK_SLOTS];
+  logic [LINE_ADDR_W-1:0] slot_line_base[WALK_SLOTS];
+  logic [LINE_CNT_W-1:0] slot_lines[WALK_SLOTS];
+  logic [PEND_W:0] slot_pending[WALK_SLOTS];
+  logic [TABLE_OUT_W-1:0] table_out[WALK_SLOTS];
 
-  logic [FSLOT_W-1:0] intake_slot;
-  logic [FSLOT_W-1:0] retire_slot;
+  logic [WSLOT_W-1:0] intake_slot;
+  logic [WSLOT_W-1:0] grant_slot;
+  logic [WSLOT_W-1:0] retire_slot;
   logic accept;
-  logic [FETCH_SLOTS-1:0] slot_alloc;
+  logic [WALK_SLOTS-1:0] slot_alloc;
   logic retire_now;
-  logic [FETCH_SLOTS-1:0] slot_free;
+  logic [WALK_SLOTS-1:0] slot_free;
 
-  logic [FETCH_SLOTS-1:0] tdone_set;
-  logic [FETCH_SLOTS-1:0] ended_set;
-  logic [FETCH_SLOTS-1:0] closed_set;
+  logic [WALK_SLOTS-1:0] tdone_set;
+  logic [WALK_SLOTS-1:0] ended_set;
+  logic [WALK_SLOTS-1:0] closed_set;
   logic issue_valid;
-  logic [FSLOT_W-1:0] issue_slot;
+  logic [WSLOT_W-1:0] issue_slot;
   logic pop_valid;
-  logic [FSLOT_W-1:0] pop_slot;
+  logic [WSLOT_W-1:0] pop_slot;
 
   logic xlate_active;
-  logic [FSLOT_W-1:0] xlate_slot;
+  logic [WSLOT_W-1:0] xlate_slot;
   logic [LINE_CNT_W-1:0] xlate_k;
   logic [LINE_ADDR_W-1:0] lookup_line;
   logic lookup_hit;
@@ -64,10 +67,11 @@ module bza_walker
   logic push_valid;
   pend_t push_entry;
 
-  // partition fields and response marks that the walk has no use for
+  // partition fields and response marks that the walk has no use for; the grant's job is
+  // checked against the slot in the bound checker
   logic unused_inputs;
   assign unused_inputs = ^{part.part.index, part.part.count, part.part.last, table_rd.rsp_last,
-                           scale_rd.rsp_last};
+                           scale_rd.rsp_last, grant.job};
 
   // intake
   assign part.ready = !slot_busy[intake_slot];
@@ -78,7 +82,7 @@ module bza_walker
     slot_alloc[intake_slot] = accept;
     slot_free = '0;
     slot_free[retire_slot] = retire_now;
-    for (int s = 0; s < FETCH_SLOTS; s++) begin
+    for (int s = 0; s < WALK_SLOTS; s++) begin
       slot_killed[s] = slot_busy[s] && job_kill[slot_job[s]];
     end
   end
@@ -87,7 +91,7 @@ module bza_walker
   // L - n on are appended by the job and come from the bypass buffer, so the window covers
   // the positions before them only.
   logic take_valid;
-  logic [FSLOT_W-1:0] take_slot;
+  logic [WSLOT_W-1:0] take_slot;
   logic [LINE_ADDR_W-1:0] take_table_line;
   logic [POS_W-1:0] take_first;
   logic [LEN_W-1:0] take_tokens;
@@ -96,7 +100,7 @@ module bza_walker
   logic take_append;
 
   logic split_valid;
-  logic [FSLOT_W-1:0] split_slot;
+  logic [WSLOT_W-1:0] split_slot;
   logic [LINE_ADDR_W-1:0] split_table_line;
   logic [POS_W-1:0] split_first;
   logic [LEN_W-1:0] split_tokens;
@@ -107,7 +111,7 @@ module bza_walker
   logic [LEN_W-1:0] split_mem_tokens;
 
   logic setup_valid;
-  logic [FSLOT_W-1:0] setup_slot;
+  logic [WSLOT_W-1:0] setup_slot;
   logic [LINE_ADDR_W-1:0] setup_table_line;
   logic [POS_W-1:0] setup_first;
   logic [LEN_W-1:0] setup_tokens;
@@ -170,45 +174,59 @@ module bza_walker
   assign setup_last_line = TABLE_LINE_W'((LEN_W'(setup_first) + setup_mem_tokens - 1'b1) >>
                                           (POS_W - TABLE_LINE_W));
 
+  // grants arrive in release order, so they name the slots in turn
+  logic [WALK_SLOTS-1:0] slot_grant;
+
+  always_comb begin
+    slot_grant = '0;
+    slot_grant[grant_slot] = grant.valid;
+  end
+
   // slot state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       intake_slot <= '0;
+      grant_slot <= '0;
       retire_slot <= '0;
-      slot_busy   <= '0;
-      slot_ready  <= '0;
-      slot_tdone  <= '0;
-      slot_ended  <= '0;
+      slot_busy <= '0;
+      slot_granted <= '0;
+      slot_ready <= '0;
+      slot_tdone <= '0;
+      slot_ended <= '0;
       slot_closed <= '0;
-      for (int s = 0; s < FETCH_SLOTS; s++) begin
+      for (int s = 0; s < WALK_SLOTS; s++) begin
         slot_pending[s] <= '0;
       end
     end else begin
       if (accept) begin
         intake_slot <= intake_slot + 1'b1;
       end
+      if (grant.valid) begin
+        grant_slot <= grant_slot + 1'b1;
+      end
       if (retire_now) begin
         retire_slot <= retire_slot + 1'b1;
       end
-      slot_busy   <= (slot_busy | slot_alloc) & ~slot_free;
-      slot_tdone  <= (slot_tdone | tdone_set) & ~slot_alloc;
-      slot_ended  <= (slot_ended | ended_set) & ~slot_alloc;
+      slot_busy <= (slot_busy | slot_alloc) & ~slot_free;
+      slot_granted <= (slot_granted | slot_grant) & ~slot_alloc;
+      slot_tdone <= (slot_tdone | tdone_set) & ~slot_alloc;
+      slot_ended <= (slot_ended | ended_set) & ~slot_alloc;
       slot_closed <= (slot_closed | closed_set) & ~slot_alloc;
-      for (int s = 0; s < FETCH_SLOTS; s++) begin
+      for (int s = 0; s < WALK_SLOTS; s++) begin
         if (slot_free[s] || slot_alloc[s]) begin
           slot_ready[s] <= 1'b0;
-        end else if (setup_valid && setup_slot == FSLOT_W'(s)) begin
+        end else if (setup_valid && setup_slot == WSLOT_W'(s)) begin
           slot_ready[s] <= 1'b1;
         end
         slot_pending[s] <= slot_pending[s] +
-            (PEND_W + 1)'(issue_valid && issue_slot == FSLOT_W'(s)) -
-            (PEND_W + 1)'(pop_valid && pop_slot == FSLOT_W'(s));
+            (PEND_W + 1)'(issue_valid && issue_slot == WSLOT_W'(s)) -
+            (PEND_W + 1)'(pop_valid && pop_slot == WSLOT_W'(s));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < FETCH_SLOTS; s++) begin
+    for (int s = 0; s < WALK_SLOTS; s++) begin
       if (slot_alloc[s]) begin
         slot_job[s] <= part.part.job.job;
         slot_part_fslot[s] <= part.part.fslot;
@@ -220,10 +238,10 @@ module bza_walker
         slot_qtok[s] <= part.part.job.qtok;
         slot_first[s] <= part.part.first;
       end
-      if (split_valid && split_slot == FSLOT_W'(s)) begin
+      if (split_valid && split_slot == WSLOT_W'(s)) begin
         slot_mask_base[s] <= split_mask_base;
       end
-      if (setup_valid && setup_slot == FSLOT_W'(s)) begin
+      if (setup_valid && setup_slot == WSLOT_W'(s)) begin
         slot_mem_tokens[s] <= setup_mem_tokens;
         slot_bypass_tokens[s] <= setup_tokens - setup_mem_tokens;
         slot_line_base[s] <= setup_table_line + LINE_ADDR_W'(setup_first_line);
@@ -316,6 +334,7 @@ module bza_walker
       .push_valid     (push_valid),
       .push_entry     (push_entry),
       .slot_busy      (slot_busy),
+      .slot_granted   (slot_granted),
       .slot_ended     (slot_ended),
       .slot_closed    (slot_closed),
       .slot_killed    (slot_killed),

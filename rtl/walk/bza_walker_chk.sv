@@ -23,10 +23,27 @@ module bza_walker_chk
     input logic [ADDR_W-1:0] err_addr,
     input logic retire_valid,
 
-    input logic [FETCH_SLOTS-1:0] slot_busy,
-    input logic [FETCH_SLOTS-1:0] slot_closed,
-    input logic [FETCH_SLOTS-1:0] closed_set,
-    input logic [FETCH_SLOTS-1:0] slot_alloc,
+    input logic grant_valid,
+    input logic [JOB_W-1:0] grant_job,
+    input logic [WSLOT_W-1:0] grant_slot,
+    input logic [WALK_SLOTS-1:0] slot_granted,
+    input logic [JOB_W-1:0] slot_job[WALK_SLOTS],
+    input logic [WALK_SLOTS-1:0] slot_killed,
+    input logic [WSLOT_W-1:0] record_slot,
+    input logic pair_send,
+    input logic [WSLOT_W-1:0] pair_slot,
+    input logic retire_now,
+    input logic [WSLOT_W-1:0] retire_slot,
+    input logic xlate_active,
+    input logic xlate_stop,
+    input logic xlate_space,
+    input logic xlate_kill,
+    input logic [WSLOT_W-1:0] xlate_slot,
+
+    input logic [WALK_SLOTS-1:0] slot_busy,
+    input logic [WALK_SLOTS-1:0] slot_closed,
+    input logic [WALK_SLOTS-1:0] closed_set,
+    input logic [WALK_SLOTS-1:0] slot_alloc,
     input logic [PEND_W:0] pend_used,
     input logic [PEND_W:0] pend_wr,
     input logic [PEND_W:0] pend_req,
@@ -35,7 +52,7 @@ module bza_walker_chk
     input logic [PEND_W:0] scale_tag_rd,
     input logic [$clog2(TABLE_TAGS):0] table_tag_wr,
     input logic [$clog2(TABLE_TAGS):0] table_tag_rd,
-    input logic [TABLE_OUT_W-1:0] table_out[FETCH_SLOTS]
+    input logic [TABLE_OUT_W-1:0] table_out[WALK_SLOTS]
 );
 
   default clocking cb @(posedge clk);
@@ -85,8 +102,51 @@ module bza_walker_chk
 
   assert property (scale_valid |-> scales_owed_q != '0);
 
+  // grants name the oldest ungranted slot, and only granted partitions send records
+  a_grant_slot :
+  assert property (grant_valid |-> slot_busy[grant_slot] && !slot_granted[grant_slot]
+                   && slot_job[grant_slot] == grant_job);
+  a_record_granted :
+  assert property (block_valid |-> slot_granted[record_slot]);
+
+  // a killed slot takes its kill entry without waiting for a table line
+  a_kill_entry :
+  assert property (xlate_active && !xlate_stop && slot_killed[xlate_slot] && xlate_space
+                   |-> xlate_kill);
+
+  // every taken memory record gets exactly one scale pair, killed partitions included
+  logic [PEND_W+1:0] records_taken_q[WALK_SLOTS];
+  logic [PEND_W+1:0] pairs_sent_q[WALK_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < WALK_SLOTS; s++) begin
+        records_taken_q[s] <= '0;
+        pairs_sent_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < WALK_SLOTS; s++) begin
+        if (slot_alloc[s]) begin
+          records_taken_q[s] <= '0;
+          pairs_sent_q[s] <= '0;
+        end else begin
+          if (block_valid && block_ready && !block.fault && !block.bypass
+              && record_slot == WSLOT_W'(s)) begin
+            records_taken_q[s] <= records_taken_q[s] + 1'b1;
+          end
+          if (pair_send && pair_slot == WSLOT_W'(s)) begin
+            pairs_sent_q[s] <= pairs_sent_q[s] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_pairs_per_partition :
+  assert property (retire_now |-> records_taken_q[retire_slot] == pairs_sent_q[retire_slot]);
+
   // one closing record per partition
-  for (genvar s = 0; s < FETCH_SLOTS; s++) begin : g_slot
+  for (genvar s = 0; s < WALK_SLOTS; s++) begin : g_slot
     assert property (closed_set[s] |-> slot_busy[s] && !slot_closed[s]);
     assert property (slot_alloc[s] |-> !slot_busy[s]);
     assert property (table_out[s] <= TABLE_OUT_W'(PREFETCH_AHEAD + 1));
@@ -123,6 +183,22 @@ bind bza_walker bza_walker_chk u_chk (
     .err_status     (err.status),
     .err_addr       (err.addr),
     .retire_valid   (retire.valid),
+    .grant_valid    (grant.valid),
+    .grant_job      (grant.job),
+    .grant_slot     (grant_slot),
+    .slot_granted   (slot_granted),
+    .slot_job       (slot_job),
+    .slot_killed    (slot_killed),
+    .record_slot    (u_out.record_slot_q),
+    .pair_send      (u_out.retire_sent && !u_out.head.bypass),
+    .pair_slot      (u_out.head_slot),
+    .retire_now     (retire_now),
+    .retire_slot    (retire_slot),
+    .xlate_active   (u_xlate.active),
+    .xlate_stop     (u_xlate.stop),
+    .xlate_space    (u_xlate.space),
+    .xlate_kill     (u_xlate.issue_kill),
+    .xlate_slot     (u_xlate.slot),
     .slot_busy      (slot_busy),
     .slot_closed    (slot_closed),
     .closed_set     (closed_set),

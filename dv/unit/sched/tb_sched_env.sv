@@ -47,6 +47,7 @@ module tb_sched_env
   bza_part_if part_query ();
   bza_part_if part_wb ();
   bza_part_if part_append ();
+  bza_grant_if grant_walk ();
   bza_retire_if retire_walk ();
   bza_retire_if retire_query ();
   bza_retire_if retire_fetch ();
@@ -64,6 +65,7 @@ module tb_sched_env
       .part_query           (part_query),
       .part_wb              (part_wb),
       .part_append          (part_append),
+      .grant_walk           (grant_walk),
       .retire_walk          (retire_walk),
       .retire_query         (retire_query),
       .retire_fetch         (retire_fetch),
@@ -83,6 +85,8 @@ module tb_sched_env
   job_t record_job[MAX_RECORDS];
   int record_count[MAX_RECORDS];
   int record_issued[MAX_RECORDS];
+  int record_granted[MAX_RECORDS];
+  int record_first_grant[MAX_RECORDS];
   int record_retired[MAX_RECORDS][RETIRE_UNITS];
   int record_accept[MAX_RECORDS];
   int record_kill[MAX_RECORDS];
@@ -112,6 +116,11 @@ module tb_sched_env
   pending_t reserve_events[$];
   pending_t fail_events[$];
   int issued_total;
+  // released partitions that wait for their grant, and the grant pulse due this cycle
+  int release_fifo[$];
+  part_t release_parts[$];
+  bit grant_due;
+  logic [JOB_W-1:0] grant_due_job;
   int partitions;
   int append_takes;
   int append_stalls;
@@ -206,6 +215,8 @@ module tb_sched_env
     record_job[serial] = job;
     record_count[serial] = (len + part_len - 1) / part_len;
     record_issued[serial] = 0;
+    record_granted[serial] = 0;
+    record_first_grant[serial] = -1;
     for (int u = 0; u < RETIRE_UNITS; u++) record_retired[serial][u] = 0;
     record_accept[serial] = -1;
     record_kill[serial] = -1;
@@ -326,6 +337,9 @@ module tb_sched_env
     fail_requests.delete();
     clear_requests.delete();
     issued_total = 0;
+    release_fifo.delete();
+    release_parts.delete();
+    grant_due = 1'b0;
     fetch_inflight = 0;
     fetch_retire_driven = 1'b0;
     current_serial = -1;
@@ -392,34 +406,18 @@ module tb_sched_env
         "job of a failed sequence started");
   endfunction
 
-  function automatic void sample_issue();
+  // release on part_walk, in the issue stage's order
+  function automatic void sample_release();
     part_t part;
     int serial;
     int index;
     int part_len;
     int first;
     int tokens;
-    if (part_walk.ready && part_query.ready && part_wb.ready && !part_append.ready &&
-        current_serial >= 0 && !part_walk.valid) begin
-      append_stalls++;
-    end
-    if (!part_walk.valid) begin
-      check(!part_query.valid && !part_wb.valid && !part_append.valid,
-            "partition valid on only some channels");
-      return;
-    end
+    if (!part_walk.valid) return;
     part = part_walk.part;
-    check(part_query.valid && part_wb.valid, "partition valid on only some channels");
-    check(part_walk.ready && part_query.ready && part_wb.ready,
-          "partition offered while a sink was not ready");
-    check(part == part_query.part && part == part_wb.part, "channels carry different partitions");
-    check(part_append.valid == (part.job.append && part.index == '0),
-          "part_append valid exactly for the first partition of an append job");
-    if (part_append.valid) begin
-      check(part_append.ready, "partition offered to the append path while it was not ready");
-      check(part_append.part == part, "append channel carries a different partition");
-      append_takes++;
-    end
+    check(part_walk.ready, "partition released while the walker was not ready");
+    check(release_fifo.size() < RELEASE_AHEAD, "more partitions waiting for a grant than allowed");
     serial = id_serial[part.job.job];
     check(serial >= 0 && record_accept[serial] >= 0 && record_end[serial] < 0,
           "partition of a job not in flight");
@@ -437,9 +435,8 @@ module tb_sched_env
     check(int'(part.tokens) == tokens, "partition token count");
     check(part.last == (index == record_count[serial] - 1), "partition last flag");
     check(int'(part.fslot) == issued_total % FETCH_SLOTS, "fetch slot not round robin");
-    check(fetch_inflight < FETCH_SLOTS, "more than four partitions in the fetch path");
     check(record_kill[serial] < 0 || record_kill[serial] > cycle,
-          "partition issued for a killed job");
+          "partition released for a killed job");
     if (index == 0) check_first_issue(serial);
     else check(current_serial == serial, "partitions of a started job not back to back");
 
@@ -448,19 +445,68 @@ module tb_sched_env
     record_last_issue[serial] = cycle;
     issued_total++;
     partitions++;
+    release_fifo.push_back(serial);
+    release_parts.push_back(part);
+    retire_fifo[UNIT_WALK].push_back('{serial: serial,
+                                     due: cycle + rand_range(retire_min[UNIT_WALK],
+                                                             retire_max[UNIT_WALK])});
+  endfunction
+
+  // grant on part_query and part_wb, in release order, and its pulse to the walker
+  function automatic void sample_grant();
+    part_t part;
+    int serial;
+    check(grant_walk.valid == grant_due && (!grant_due || grant_walk.job == grant_due_job),
+          "grant pulse to the walker missing, extra or for another job");
+    grant_due = 1'b0;
+    if (release_fifo.size() != 0 && part_query.ready && part_wb.ready && !part_append.ready &&
+        release_parts[0].job.append && release_parts[0].index == '0 && !part_query.valid &&
+        fetch_inflight < FETCH_SLOTS) begin
+      append_stalls++;
+    end
+    if (!part_query.valid) begin
+      check(!part_wb.valid && !part_append.valid, "partition valid on only some channels");
+      return;
+    end
+    part = part_query.part;
+    check(part_wb.valid, "partition valid on only some channels");
+    check(part_query.ready && part_wb.ready, "partition granted while a sink was not ready");
+    check(part == part_wb.part, "channels carry different partitions");
+    check(release_fifo.size() != 0, "grant without a released partition");
+    if (release_fifo.size() == 0) return;
+    check(part == release_parts[0], "grant out of release order, or of a changed partition");
+    check(fetch_inflight < FETCH_SLOTS, "more than four partitions in the fetch path");
+    check(part_append.valid == (part.job.append && part.index == '0),
+          "part_append valid exactly for the first partition of an append job");
+    serial = release_fifo.pop_front();
+    void'(release_parts.pop_front());
+    if (part_append.valid) begin
+      check(part_append.ready, "partition offered to the append path while it was not ready");
+      check(part_append.part == part, "append channel carries a different partition");
+      append_takes++;
+    end
+    grant_due = 1'b1;
+    grant_due_job = part.job.job;
+    if (record_granted[serial] == 0) record_first_grant[serial] = cycle;
+    record_granted[serial]++;
     fetch_inflight++;
     for (int u = 0; u < RETIRE_UNITS; u++) begin
-      retire_fifo[u].push_back('{serial: serial,
-                               due: cycle + rand_range(retire_min[u], retire_max[u])});
+      if (u != UNIT_WALK) begin
+        retire_fifo[u].push_back('{serial: serial,
+                                 due: cycle + rand_range(retire_min[u], retire_max[u])});
+      end
     end
 
-    // appends resolve after the first partition reaches the walker
-    if (index == 0 && record_job[serial].append) begin
+    // appends resolve after the append path takes the first partition
+    if (part.index == '0 && record_job[serial].append) begin
       if (RESERVE_AT_ISSUE) begin
         record_resolve[serial] = cycle;
         if (rand_percent(late_fail_percent)) begin
           fail_events.push_back('{serial: serial, due: cycle + rand_range(1, 50)});
         end
+      end else if (record_kill[serial] >= 0 && record_kill[serial] <= cycle) begin
+        // a job killed before its grant fails its append once the append path takes it
+        fail_events.push_back('{serial: serial, due: cycle + rand_range(0, 3)});
       end else if (rand_percent(append_fail_percent)) begin
         fail_events.push_back('{serial: serial, due: cycle + rand_range(append_min, append_max)});
       end else begin
@@ -566,7 +612,8 @@ module tb_sched_env
       // the append never started, so it fails with the job
       set_flag(seq, at, serial);
       flag_pending[seq]++;
-    end else if (record_resolve[serial] < 0) begin
+    end else if (record_granted[serial] != 0 && record_resolve[serial] < 0) begin
+      // released but not yet granted, the append path fails it when it takes it
       for (int k = reserve_events.size() - 1; k >= 0; k--) begin
         if (reserve_events[k].serial == serial) reserve_events.delete(k);
       end
@@ -725,7 +772,7 @@ module tb_sched_env
     if (!rst_n) begin
       check(
           !job_in.ready && !part_walk.valid && !part_query.valid && !part_wb.valid
-            && !part_append.valid && !job_end.valid,
+            && !part_append.valid && !grant_walk.valid && !job_end.valid,
           "handshake output active in reset");
       if (!in_reset) reset_model();
       in_reset = 1'b1;
@@ -733,14 +780,16 @@ module tb_sched_env
     end else begin
       if (in_reset) first_cycle_after_reset = cycle;
       in_reset = 1'b0;
-      if ((job_in.valid && job_in.ready) || part_walk.valid || job_end.valid || idle()) begin
+      if ((job_in.valid && job_in.ready) || part_walk.valid || part_query.valid || job_end.valid
+          || idle()) begin
         last_progress = cycle;
       end else if (cycle - last_progress > PROGRESS_CYCLES) begin
-        $display("%m: no accept, issue or job end for %0d cycles", PROGRESS_CYCLES);
+        $display("%m: no accept, release, grant or job end for %0d cycles", PROGRESS_CYCLES);
         $fatal(1, "progress watchdog");
       end
       sample_accept();
-      sample_issue();
+      sample_release();
+      sample_grant();
       if (fetch_retire_driven) fetch_inflight--;
       sample_end();
       monitor();
@@ -757,7 +806,8 @@ module tb_sched_env
   logic progress;
   int unsigned stall_cycles = 0;
 
-  assign progress = (job_in.valid && job_in.ready) || part_walk.valid || job_end.valid || done;
+  assign progress = (job_in.valid && job_in.ready) || part_walk.valid || part_query.valid
+      || job_end.valid || done;
 
   always @(posedge clk) begin
     if (!rst_n || progress) stall_cycles <= 0;
@@ -852,7 +902,9 @@ module tb_sched_env
     fetch_hold = 1'b1;
     add_job(20, 1'b0, 10 * 16, 16, serial);
     wait_cycles(60);
-    check(record_issued[serial] == FETCH_SLOTS, "fetch path not filled to four partitions");
+    check(record_granted[serial] == FETCH_SLOTS, "fetch path not filled to four partitions");
+    check(record_issued[serial] == FETCH_SLOTS + RELEASE_AHEAD,
+          "walker not given the partitions ahead of the fetch path");
     fetch_hold = 1'b0;
     wait_idle();
     noisy_knobs();
@@ -903,12 +955,13 @@ module tb_sched_env
     add_job(13, 1'b0, 2 * 16, 16, plain_job);
     add_job(12, 1'b0, 16, 16, held);
     wait_cycles(60);
-    check(record_first_issue[appender] < 0, "append job issued while part_append was not ready");
-    check(record_first_issue[plain_job] < 0, "job issued past the stalled first partition");
+    check(record_first_grant[appender] < 0, "append job granted while part_append was not ready");
+    check(record_first_grant[plain_job] < 0, "job granted past the stalled first partition");
+    check(record_first_issue[held] < 0, "job released before the append of its sequence was taken");
     begin_cycle = cycle;
     append_ready_percent = 100;
     wait_idle();
-    check(record_first_issue[appender] > begin_cycle, "append job did not issue once ready");
+    check(record_first_grant[appender] > begin_cycle, "append job not granted once ready");
     check(record_issued[plain_job] == 2 && record_status[plain_job] == ST_OK,
           "job without append after the stall");
     check(record_first_issue[held] > record_resolve[appender],
@@ -930,7 +983,7 @@ module tb_sched_env
     add_job(3, 1'b0, 64, 16, waiting[0]);
     add_job(8, 1'b0, 64, 16, other);
     add_job(3, 1'b1, 32, 16, waiting[1]);
-    while (record_first_issue[appender] < 0) wait_cycles(1);
+    while (record_first_grant[appender] < 0) wait_cycles(1);
     wait_cycles(5);
     fail_requests.push_back(appender);
     wait_cycles(30);
@@ -999,10 +1052,11 @@ module tb_sched_env
     // killed in the issue stage before its first partition
     quiet_knobs();
     fetch_hold = 1'b1;
-    add_job(1, 1'b0, 4 * 16, 16, blocker);
+    add_job(1, 1'b0, 8 * 16, 16, blocker);
     add_job(7, 1'b1, 64, 16, parked);
     wait_cycles(40);
-    check(record_issued[blocker] == 4 && record_issued[parked] == 0, "fetch path not full");
+    check(record_issued[blocker] == 8 && record_issued[parked] == 0,
+          "fetch path and grant queue not full");
     kill_requests.push_back(parked);
     wait_cycles(KILL_BOUND);
     check(record_end[parked] >= 0 && record_issued[parked] == 0,
@@ -1049,12 +1103,13 @@ module tb_sched_env
     // older append of the sequence parked in the issue stage
     quiet_knobs();
     fetch_hold = 1'b1;
-    add_job(1, 1'b0, 4 * 16, 16, blocker);
+    add_job(1, 1'b0, 8 * 16, 16, blocker);
     add_job(12, 1'b1, 64, 16, older);
     add_job(12, 1'b1, 64, 16, appender);
     add_job(12, 1'b0, 16, 16, younger);
     wait_cycles(40);
-    check(record_issued[blocker] == 4 && record_issued[older] == 0, "fetch path not full");
+    check(record_issued[blocker] == 8 && record_issued[older] == 0,
+          "fetch path and grant queue not full");
     kill_requests.push_back(appender);
     wait_cycles(KILL_BOUND);
     check(record_end[appender] >= 0 && record_issued[appender] == 0,
@@ -1107,6 +1162,7 @@ module tb_sched_env
       if (!record_abandoned[s]) check(record_end[s] >= 0, "job never ended");
     end
     check(fetch_inflight == 0, "fetch path not empty at the end");
+    check(release_fifo.size() == 0, "released partitions never granted");
     check(append_takes != 0 && append_stalls != 0, $sformatf(
           "append channel exercised (%0d taken, %0d cycles stalled on its ready)",
           append_takes,

@@ -3,6 +3,7 @@ rtl/if/bza_part_if.sv
 rtl/if/bza_block_if.sv
 rtl/if/bza_rd_if.sv
 rtl/if/bza_retire_if.sv
+rtl/if/bza_grant_if.sv
 rtl/if/bza_err_if.sv
 rtl/common/bza_ram_1r1w.sv
 rtl/walk/bza_walk_pkg.sv

@@ -69,6 +69,7 @@ module tb_walker;
   logic [NUM_JOBS-1:0] job_kill;
 
   bza_part_if part_if ();
+  bza_grant_if grant_if ();
   bza_block_if block_if ();
   bza_rd_if table_if ();
   bza_rd_if scale_if ();
@@ -87,6 +88,7 @@ module tb_walker;
       .clk     (clk),
       .rst_n   (rst_n),
       .part    (part_if),
+      .grant   (grant_if),
       .blocks  (block_if),
       .table_rd(table_if),
       .scale_rd(scale_if),
@@ -130,6 +132,11 @@ module tb_walker;
   int record_part;
   int record_index;
   int retire_part;
+  // fetch path model: partitions granted, and granted partitions that have left it
+  int granted;
+  int fetch_left;
+  int grant_pct;
+  longint fetch_free_at[$];
   int in_flight[NUM_JOBS];
   int waiting[NUM_JOBS];
   bit job_read_line[logic [63:0]];
@@ -154,10 +161,15 @@ module tb_walker;
   int kill_records;
   int fault_records[status_e];
 
-  // kill schedule
+  // kill schedule, at a fixed cycle or a number of cycles after a partition's release
   int kill_job;
   longint kill_at;
   bit kill_clear;
+  int kill_watch_part;
+  int kill_watch_delay;
+  // kills that came while taken records still owed pairs, or before any table line was read
+  int kills_with_pairs_owed;
+  int kills_before_line;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -447,6 +459,10 @@ module tb_walker;
         issued.push_back(id);
         in_flight[parts[id].part.job.job]++;
         waiting[parts[id].part.job.job]--;
+        if (id == kill_watch_part) begin
+          kill_at = cycle + longint'(kill_watch_delay);
+          kill_watch_part = -1;
+        end
       end
       while (to_issue.size() != 0 && job_kill[parts[to_issue[0]].part.job.job] &&
              !(part_if.valid && !part_if.ready)) begin
@@ -489,6 +505,27 @@ module tb_walker;
     end
   end
 
+  // Grants in release order while fewer than four granted partitions are in the fetch path. A
+  // partition leaves it a few cycles after its last record, as after its final token.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_if.valid <= 1'b0;
+    end else begin
+      while (fetch_free_at.size() != 0 && fetch_free_at[0] <= cycle) begin
+        void'(fetch_free_at.pop_front());
+        fetch_left++;
+      end
+      if (granted < issued.size() && granted - fetch_left < FETCH_SLOTS &&
+          $urandom_range(99) < grant_pct) begin
+        grant_if.valid <= 1'b1;
+        grant_if.job   <= parts[issued[granted]].part.job.job;
+        granted++;
+      end else begin
+        grant_if.valid <= 1'b0;
+      end
+    end
+  end
+
   task automatic check_record(input block_t record);
     part_info_t info;
     int id;
@@ -499,6 +536,7 @@ module tb_walker;
     end
     id   = issued[record_part];
     info = parts[id];
+    check(record_part < granted, $sformatf("record of partition %0d before its grant", id));
     check(record.job == info.part.job.job && record.fslot == info.part.fslot, $sformatf(
           "record job/slot, partition %0d", id));
     if (record.fault) begin
@@ -526,6 +564,7 @@ module tb_walker;
               "unexpected fault record, partition %0d", id));
       end
       parts[id].closed = 1'b1;
+      fetch_free_at.push_back(cycle + longint'(sink_paced ? 0 : $urandom_range(40)));
       record_part++;
       record_index = 0;
     end else begin
@@ -558,6 +597,7 @@ module tb_walker;
           fault_records[info.fault_status]++;
         end
         parts[id].closed = 1'b1;
+        fetch_free_at.push_back(cycle + longint'(sink_paced ? 0 : $urandom_range(40)));
         record_part++;
         record_index = 0;
       end
@@ -641,6 +681,13 @@ module tb_walker;
         check_retire();
       end
       if (kill_job >= 0 && cycle == kill_at) begin
+        bit line_read;
+        line_read = 1'b0;
+        foreach (job_read_line[key]) begin
+          if (int'(key[63:58]) == kill_job) line_read = 1'b1;
+        end
+        if (scale_expect.size() != 0) kills_with_pairs_owed++;
+        if (!line_read) kills_before_line++;
         job_kill[kill_job] <= 1'b1;
         kill_job = -1;
       end
@@ -713,6 +760,9 @@ module tb_walker;
         !block_if.valid && !table_if.req_valid && !scale_if.req_valid && !err_if.valid &&
           !retire_if.valid,
         "no valid output during reset");
+    // a grant pulse in reset is ignored by the walker
+    grant_if.valid <= 1'b1;
+    @(negedge clk);
     to_issue.delete();
     issued.delete();
     expected_err.delete();
@@ -722,6 +772,9 @@ module tb_walker;
     record_index = 0;
     retire_part = 0;
     slot_counter = 0;
+    granted = 0;
+    fetch_left = 0;
+    fetch_free_at.delete();
     kill_job = -1;
     for (int j = 0; j < NUM_JOBS; j++) begin
       in_flight[j] = 0;
@@ -819,6 +872,13 @@ module tb_walker;
     record_index = 0;
     retire_part = 0;
     slot_counter = 0;
+    granted = 0;
+    fetch_left = 0;
+    grant_pct = 80;
+    kill_watch_part = -1;
+    kill_watch_delay = 0;
+    kills_with_pairs_owed = 0;
+    kills_before_line = 0;
     next_fault_page = FAULT_PAGE_BASE;
     sink_paced = 1'b0;
     sink_ready_pct = 70;
@@ -901,9 +961,71 @@ module tb_walker;
     end
     $display("tb_walker: kill done, %0d checks", passed);
 
+    // A kill swept over the window in which taken records still wait for their scale pairs.
+    // Each killed job is followed by a clean job whose pairs are checked by value.
+    table_latency_min = 50;
+    table_latency_max = 50;
+    scale_latency_min = 167;
+    scale_latency_max = 167;
+    hub_accept_pct = 100;
+    hub_stall_pct = 0;
+    sink_ready_pct = 100;
+    for (int delay = 0; delay < 320; delay += 2) begin
+      cfg = random_cfg(12, 100);
+      cfg.len = 128;
+      cfg.part_len = 4096;
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      add_job(cfg, 1'b1);
+      kill_job = 12;
+      kill_at  = cycle + longint'(delay);
+      cfg = random_cfg(13, 100);
+      cfg.len = 128;
+      cfg.part_len = 4096;
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      add_job(cfg, 1'b0);
+      wait_idle();
+    end
+    sink_ready_pct = 70;
+    $display("tb_walker: kill sweep over the pair window done, %0d kills with pairs owed",
+             kills_with_pairs_owed);
+    check(kills_with_pairs_owed >= 20, "kills while taken records owed their pairs");
+    kills_before_line = 0;
+
+    // A kill in each of the first cycles after a partition's release, while the long
+    // partitions of three other jobs hold the walker slots and the table tags.
+    set_memory(167, 167, 100, 0);
+    for (int delay = 0; delay < 8; delay++) begin
+      for (int j = 0; j < 3; j++) begin
+        cfg = random_cfg(14 + j, 100);
+        cfg.len = 8192;
+        cfg.part_len = 4096;
+        build_tables(cfg, FAULT_NONE, 0, 1'b1);
+        add_job(cfg, 1'b0);
+      end
+      cfg = random_cfg(17, 100);
+      cfg.len = 4196;
+      cfg.part_len = 2048;
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      kill_watch_part = parts.size();
+      kill_watch_delay = delay;
+      kill_job = 17;
+      kill_at = -1;
+      add_job(cfg, 1'b1);
+      cfg = random_cfg(18, 100);
+      cfg.len = 300;
+      cfg.part_len = 4096;
+      build_tables(cfg, FAULT_NONE, 0, 1'b1);
+      add_job(cfg, 1'b0);
+      wait_idle();
+    end
+    $display("tb_walker: early kill sweep done, %0d of 8 kills before the first table line",
+             kills_before_line);
+    check(kills_before_line >= 4, "kills before the first table line of the partition");
+
     // block records keep pace with one token per cycle at the longest latency
     set_memory(167, 167, 100, 0);
     sink_paced = 1'b1;
+    grant_pct = 100;
     for (int rep = 0; rep < 6; rep++) begin
       cfg = random_cfg(20 + rep, 100);
       cfg.len = (rep < 3) ? 4096 * 2 : 128;
@@ -926,6 +1048,7 @@ module tb_walker;
     $display("tb_walker: paced run starved the sink for %0d cycles", starve_cycles);
     check(starve_cycles == 0, "block records keep pace with one token per cycle");
     sink_paced = 1'b0;
+    grant_pct = 80;
 
     // reset under traffic, at several depths
     set_memory(50, 167, 80, 10);
