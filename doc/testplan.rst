@@ -176,6 +176,15 @@ These top-level tests of the CI list check rules that cross units.
    * - ``hazard_long_combine_one``, ``hazard_long_combine_two``
      - one and two long combines followed by split and unsplit jobs of other
        sequences, records of each sequence in descriptor order
+   * - ``walk_kill_pair_window``
+     - a 128-token job whose scale reads take 167 cycles against 50 for its KV
+       reads, aborted every 6 cycles from before its first KV read to after its
+       last scale pair, each run followed by a job of another sequence whose
+       outputs are checked
+   * - ``walk_abort_before_first_line``
+     - a split job behind three split jobs that fill the walker and the grant
+       queue, with every table read at 167 cycles, aborted 0 to 7, 10, 20, 40 and
+       80 cycles after the walker takes its first partition, then a clean job
    * - ``hazard_marked_append_write_withdrawn``
      - a younger append whose writes wait at a stalled write channel when an older
        append of its sequence fails on a write: DEPENDENCY, not committed, nothing

@@ -176,3 +176,131 @@ bind bza_top bza_append_account u_append_account (
     .free_job('{append.info[0].job, append.info[1].job, append.info[2].job, append.info[3].job}),
     .ended(append.ended)
 );
+
+// The walker's read-ahead and the hub's metadata slots. Partitions taken by the walker are
+// reported by block table, so that tests can time an event from a release.
+module bza_walk_account
+  import bza_pkg::*;
+  import bza_walk_pkg::*;
+  import bza_fetch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic take,
+    input logic [ADDR_W-1:0] table_ptr,
+    input logic grant,
+    input logic [WSLOT_W-1:0] grant_slot,
+    input pend_t pend[PEND_DEPTH],
+    input logic [PEND_DEPTH-1:0] pend_done,
+    input logic [PEND_W:0] pend_wr,
+    input logic [PEND_W:0] pend_rd,
+    input logic pend_full,
+    input logic record_taken,
+    input logic [WSLOT_W-1:0] record_slot,
+    input logic scale_load,
+    input logic scale_rsp,
+    input logic [META_SLOTS-1:0] meta_busy[NUM_PORTS],
+    input logic [META_SLOTS-1:0] meta_done[NUM_PORTS],
+    input logic scale_no_slot
+);
+
+  // events, numbered as in fetch_account.h
+  localparam int EVENT_GRANT = 0;
+  localparam int EVENT_FIRST_RECORD = 1;
+  localparam int EVENT_SCALE = 2;
+
+  // state of a granted partition's first entry
+  localparam int FIRST_READY = 0;
+  localparam int FIRST_WAITING = 1;
+  localparam int FIRST_ABSENT = 2;
+
+  import "DPI-C" function void bza_walk_release(input longint table_ptr);
+  import "DPI-C" function void bza_walk_cycle(
+    input int pend_full,
+    input int meta_busy,
+    input int meta_done,
+    input int scale_no_slot
+  );
+  import "DPI-C" function void bza_walk_event(
+    input int kind,
+    input int value
+  );
+
+  longint cycle;
+  longint grant_cycle[WALK_SLOTS];
+  logic [WALK_SLOTS-1:0] first_owed;
+  longint scale_loads[$];
+
+  function automatic int first_state();
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      logic [PEND_W:0] index;
+      index = pend_rd + (PEND_W + 1)'(i);
+      if (index == pend_wr) begin
+        return FIRST_ABSENT;
+      end
+      if (pend[index[PEND_W-1:0]].slot == grant_slot) begin
+        return pend_done[index[PEND_W-1:0]] ? FIRST_READY : FIRST_WAITING;
+      end
+    end
+    return FIRST_ABSENT;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle = 0;
+      first_owed = '0;
+      scale_loads.delete();
+    end else begin
+      int busy;
+      int done;
+      cycle++;
+      busy = 0;
+      done = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        busy += $countones(meta_busy[p]);
+        done += $countones(meta_busy[p] & meta_done[p]);
+      end
+      bza_walk_cycle(int'(pend_full), busy, done, int'(scale_no_slot));
+      if (take) begin
+        bza_walk_release(longint'(table_ptr));
+      end
+      if (grant) begin
+        bza_walk_event(EVENT_GRANT, first_state());
+        grant_cycle[grant_slot] = cycle;
+        first_owed[grant_slot]  = 1'b1;
+      end
+      if (record_taken && first_owed[record_slot]) begin
+        first_owed[record_slot] = 1'b0;
+        bza_walk_event(EVENT_FIRST_RECORD, int'(cycle - grant_cycle[record_slot]));
+      end
+      if (scale_load) begin
+        scale_loads.push_back(cycle);
+      end
+      if (scale_rsp && scale_loads.size() != 0) begin
+        bza_walk_event(EVENT_SCALE, int'(cycle - scale_loads.pop_front()));
+      end
+    end
+  end
+
+endmodule
+
+bind bza_top bza_walk_account u_walk_account (
+    .clk(clk),
+    .rst_n(rst_n),
+    .take(walker.part.valid && walker.part.ready),
+    .table_ptr(walker.part.part.job.table_ptr),
+    .grant(walker.grant.valid),
+    .grant_slot(walker.grant_slot),
+    .pend(walker.u_out.pend),
+    .pend_done(walker.u_out.pend_done),
+    .pend_wr(walker.u_out.wr_ptr),
+    .pend_rd(walker.u_out.rd_ptr),
+    .pend_full(!walker.u_xlate.space),
+    .record_taken(walker.u_out.taken),
+    .record_slot(walker.u_out.record_slot_q),
+    .scale_load(walker.u_out.request_load),
+    .scale_rsp(walker.scale_rd.rsp_valid),
+    .meta_busy(fetch.u_hub.slot_busy_q),
+    .meta_done(fetch.u_hub.slot_done_q),
+    .scale_no_slot(fetch.u_hub.held_q[META_REQ_SCALE] && !fetch.u_hub.port_found[META_REQ_SCALE])
+);

@@ -100,6 +100,58 @@ void FetchReports::append_event(int kind, int job, int value) {
   }
 }
 
+void FetchReports::walk_release(uint64_t table) { releases_[table]++; }
+
+void FetchReports::walk_cycle(int pend_full, int meta_busy, int meta_done, int scale_no_slot) {
+  if (meta_busy < 0 || meta_busy > kMetaSlots || meta_done < 0 || meta_done > meta_busy) {
+    TB_ERROR("walker monitor reported %d metadata slots busy and %d done", meta_busy, meta_done);
+    return;
+  }
+  walk_cycles_++;
+  if (pend_full) pend_full_++;
+  if (meta_busy == kMetaSlots) meta_full_++;
+  meta_done_sum_ += static_cast<uint64_t>(meta_done);
+  if (scale_no_slot) scale_no_slot_++;
+}
+
+void FetchReports::walk_event(int kind, int value) {
+  switch (kind) {
+    case kWalkGrant:
+      if (value < 0 || value > 2) {
+        TB_ERROR("walker monitor reported first-entry state %d at a grant", value);
+        return;
+      }
+      grant_first_[value]++;
+      break;
+    case kWalkFirstRecord:
+      first_records_++;
+      first_record_sum_ += static_cast<uint64_t>(value);
+      break;
+    case kWalkScale:
+      scale_reads_++;
+      scale_sum_ += static_cast<uint64_t>(value);
+      break;
+    default:
+      TB_ERROR("walker monitor reported event %d", kind);
+  }
+}
+
+void FetchReports::print_walk() const {
+  auto mean = [](uint64_t sum, uint64_t count) { return count ? static_cast<double>(sum) / count : 0.0; };
+  const double cycles = static_cast<double>(std::max<uint64_t>(walk_cycles_, 1));
+  printf("  walker: %llu grants, first entry with its scale pair %llu, waiting for it %llu, not yet translated %llu; "
+         "first record %.1f cycles after the grant; scale read answered %.1f cycles after its request; "
+         "pending buffer full %.1f%% of cycles\n",
+         static_cast<unsigned long long>(grant_first_[0] + grant_first_[1] + grant_first_[2]),
+         static_cast<unsigned long long>(grant_first_[0]), static_cast<unsigned long long>(grant_first_[1]),
+         static_cast<unsigned long long>(grant_first_[2]), mean(first_record_sum_, first_records_),
+         mean(scale_sum_, scale_reads_), 100.0 * static_cast<double>(pend_full_) / cycles);
+  printf("  metadata slots: all %d busy %.1f%% of cycles, %.2f holding answered data on average; "
+         "a scale read waits for a free slot %.1f%% of cycles\n",
+         kMetaSlots, 100.0 * static_cast<double>(meta_full_) / cycles, static_cast<double>(meta_done_sum_) / cycles,
+         100.0 * static_cast<double>(scale_no_slot_) / cycles);
+}
+
 void FetchReports::print_append() const {
   if (!freed_) return;
   auto mean = [](uint64_t sum, uint64_t count) { return count ? static_cast<double>(sum) / count : 0.0; };
@@ -129,6 +181,18 @@ extern "C" void bza_append_cycle(int occupied, int held) {
 
 extern "C" void bza_append_event(int kind, int job, int value) {
   if (tb::current) tb::current->append_event(kind, job, value);
+}
+
+extern "C" void bza_walk_release(long long table) {
+  if (tb::current) tb::current->walk_release(static_cast<uint64_t>(table));
+}
+
+extern "C" void bza_walk_cycle(int pend_full, int meta_busy, int meta_done, int scale_no_slot) {
+  if (tb::current) tb::current->walk_cycle(pend_full, meta_busy, meta_done, scale_no_slot);
+}
+
+extern "C" void bza_walk_event(int kind, int value) {
+  if (tb::current) tb::current->walk_event(kind, value);
 }
 
 extern "C" void bza_fetch_account(int port, int state) {

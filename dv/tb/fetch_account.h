@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <map>
 
 #include "axi_mem.h"
 
@@ -24,6 +25,19 @@ class FetchReports {
   void append_cycle(int occupied, int held);
   void append_event(int kind, int job, int value);
   void print_append() const;
+
+  // partitions taken by the walker, by the block table of their job
+  void walk_release(uint64_t table);
+
+  // walker read-ahead and metadata slots, reported by the bound walker monitor
+  enum WalkEvent { kWalkGrant = 0, kWalkFirstRecord = 1, kWalkScale = 2 };
+  void walk_cycle(int pend_full, int meta_busy, int meta_done, int scale_no_slot);
+  void walk_event(int kind, int value);
+  void print_walk() const;
+  uint64_t released(uint64_t table) const {
+    const auto found = releases_.find(table);
+    return found == releases_.end() ? 0 : found->second;
+  }
 
   // slots freed, and of those the ones freed before their job's job_end
   uint64_t append_freed() const { return freed_; }
@@ -56,6 +70,18 @@ class FetchReports {
   uint64_t ask_sum_ = 0;
   uint64_t waited_jobs_ = 0;
   uint64_t wait_sum_ = 0;
+  std::map<uint64_t, uint64_t> releases_;
+  static constexpr int kMetaSlots = 16;
+  uint64_t walk_cycles_ = 0;
+  uint64_t pend_full_ = 0;
+  uint64_t meta_full_ = 0;
+  uint64_t meta_done_sum_ = 0;
+  uint64_t scale_no_slot_ = 0;
+  std::array<uint64_t, 3> grant_first_{};   // first entry with its pair, waiting for it, not translated
+  uint64_t first_records_ = 0;
+  uint64_t first_record_sum_ = 0;
+  uint64_t scale_reads_ = 0;
+  uint64_t scale_sum_ = 0;
 };
 
 }  // namespace tb
@@ -63,3 +89,6 @@ class FetchReports {
 extern "C" void bza_fetch_account(int port, int state);
 extern "C" void bza_append_cycle(int occupied, int held);
 extern "C" void bza_append_event(int kind, int job, int value);
+extern "C" void bza_walk_release(long long table);
+extern "C" void bza_walk_cycle(int pend_full, int meta_busy, int meta_done, int scale_no_slot);
+extern "C" void bza_walk_event(int kind, int value);

@@ -75,6 +75,7 @@ void report_account(const Bench &bench) {
     for (uint64_t count : stats.idle_by_state) printf(" %10llu", static_cast<unsigned long long>(count));
     printf("\n");
   }
+  bench.fetch_reports.print_walk();
 }
 
 void report_rate(Bench &bench, const char *workload, int n, double target) {
