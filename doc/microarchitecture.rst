@@ -334,10 +334,11 @@ A released partition is translated as soon as the partitions before it are, whet
 or not it has its grant. Its table lines are read into its own cache lines, its
 blocks are checked and placed in the pending buffer, and their scale pairs are read
 and kept there. Only the block records wait. When the grant arrives, the first
-record of the partition is on ``blocks`` three cycles later, if the fetch unit is
-ready, and its scale pair is normally already in the pending buffer. The table line
+record of the partition can be on ``blocks`` three cycles later, once the records
+of the partitions before it have gone and the fetch unit is ready. The table line
 read and the scale-pair reads of a short partition are then off the path from the
-grant to its first KV burst.
+grant to its first KV burst, as far as the pending buffer lets translation run
+ahead (see Measured rates).
 
 How far ahead the walker reads is bounded three ways: by the released partitions
 (at most ``RELEASE_AHEAD`` beyond the fetch path), by the walker slots, and by the
@@ -899,6 +900,143 @@ allows with four partitions of 128 tokens, so the rate is now set by how long th
 walker, the scale reads and the reorder slots keep a short partition in the fetch
 path. With n = 4, 45% of the idle cycles of the 128-token jobs wait for query and
 drain credits and 39% for reorder slots.
+
+Translation ahead of the fetch path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The release of partitions to the walker ahead of their grant was measured on the
+ROWS=8 build with the same tests and seeds. The figures before the change are the
+runs of the design described above, repeated on this build.
+
+.. list-table:: ``perf_short_jobs_n1`` and ``perf_short_jobs_n1_whole``, ROWS=8 build
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Figure
+     - interleaved, before
+     - interleaved, after
+     - whole bursts, before
+     - whole bursts, after
+   * - read rate, tokens per cycle
+     - 0.648
+     - 0.648
+     - 0.591
+     - 0.594
+   * - idle R-channel cycles, all ports
+     - 41,327
+     - 41,254
+     - 60,362
+     - 59,295
+   * - idle, 0 issuing
+     - 6,909
+     - 9,057
+     - 9,598
+     - 12,826
+   * - idle, 1 no slot
+     - 18,794
+     - 20,634
+     - 26,099
+     - 28,852
+   * - idle, 2 meta limit
+     - 527
+     - 487
+     - 156
+     - 324
+   * - idle, 3 no block
+     - 1,946
+     - 343
+     - 3,075
+     - 556
+   * - idle, 4 scale wait
+     - 11,061
+     - 8,407
+     - 18,959
+     - 14,873
+   * - idle, 6 no partition
+     - 2,090
+     - 2,318
+     - 2,475
+     - 1,856
+   * - idle, 8 no grant
+     - (no such state)
+     - 8
+     - (no such state)
+     - 8
+   * - append slot lifetime, cycles
+     - 769.9
+     - 768.9
+     - 843.6
+     - 840.6
+
+States 5 (credit) and 7 (tracker) had no idle cycle in any of the four runs.
+
+The change does not raise the rate. It moves idle cycles from waiting for a block
+record and for scale pairs to waiting for reorder slots, and the partitions still
+spend about 770 cycles in the fetch path. The four fetch slots do not bind: in
+only 8 idle cycles of each run was the walker's next record held for its grant.
+``FETCH_SLOTS`` was therefore not raised.
+
+The walker monitor of ``dv/sva/bza_fetch_account.sv`` explains why reading ahead
+does not help. Its figures, from the runs after the change, are printed by every
+perf test.
+
+.. list-table:: Walker and metadata figures after the change, ROWS=8 build
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Figure
+     - interleaved
+     - whole bursts
+   * - grants whose first entry had its scale pair, was waiting for it, was not
+       yet translated
+     - 0, 128, 128
+     - 0, 130, 126
+   * - first record of a partition, cycles after its grant
+     - 261.0
+     - 289.1
+   * - scale-pair read, cycles from its request to its answer
+     - 188.0
+     - 210.0
+   * - cycles with the pending buffer full
+     - 92.5%
+     - 93.4%
+   * - cycles with all 16 metadata slots of the hub busy
+     - 88.8%
+     - 90.3%
+   * - slots holding answered data that waits for its requester's order
+     - 4.89
+     - 4.77
+   * - cycles in which the next scale-pair read waits for a free slot
+     - 86.1%
+     - 87.6%
+
+The pending buffer is full almost all the time. About half of it holds records of
+granted partitions that wait for reorder slots, and the rest holds taken records
+whose scale pairs have not returned. Translation therefore runs ahead by less
+than a partition, and a partition's first record leaves about 260 cycles after its
+grant, behind the records of the partitions before it.
+
+The scale pairs are late because the hub's metadata slots are full. A 128-token job
+with n = 1 sends about 16.8 metadata bursts: eight scale pairs, four or five Q
+bursts, the table line, the source token, the append path's table entry and tail
+scale pair, and its share of the descriptor bursts. The hub has four slots per
+port (the specification's limit of four metadata bursts outstanding), and a slot
+stays busy until its requester has read the answer in request order, so about
+five slots at a time hold data that has already returned. At 0.648 tokens per
+cycle the jobs send 0.085 bursts per cycle, and with about 15.8 slots busy the
+mean slot lifetime is about 185 cycles against a mean memory latency of 108. The
+16 slots then carry 0.66 tokens per cycle, the measured rate. At 0.75 tokens per
+cycle a slot would have to be freed within 163 cycles of its issue on average.
+The scale-pair requester is the largest user, with about half of the bursts, and
+it waits for a free slot in 86% of the cycles.
+
+The next largest cause of idle cycles is therefore not in the walker. The reorder
+slots fill because the merge waits for late scale pairs and for late KV data in
+token order, and the scale pairs are late because the metadata slots are held
+through the in-order read-out of their answers. Reading ahead further cannot help
+while the metadata slots are the limit, so the walker's ``PEND_DEPTH`` and
+``RELEASE_AHEAD`` were left as designed. Freeing a metadata slot at its burst's
+last beat, rather than at its read-out, is a change of the metadata hub.
 
 Timing
 ~~~~~~
