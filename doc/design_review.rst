@@ -365,3 +365,79 @@ the rows about them name the checks that come with it.
      - The mark is cleared at the intake of the job's first partition, and a job
        number is reused only after the job's record.
      - No directed test. Every job's first partition clears the mark.
+
+Translation ahead of the fetch slot, which releases partitions to the walker before
+their grant, was checked in the same way before its RTL was written. The rows below
+are the faults found, with the fixes in the chapter and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR34
+     - A granted partition of job J1 has its first four memory records taken and
+       the scale reads of two of them in flight when J1 is aborted. If those
+       pairs were dropped with their entries, the merge would wait for them for
+       ever, or take the next job's pairs as J1's and decode that job with
+       another page's scales.
+     - high
+     - Only entries whose record was never sent are dropped. Every taken memory
+       record gets exactly one pair in record order, also for a killed partition,
+       marked bad when its read returned an error. ``a_pairs_per_partition`` in
+       ``bza_walker_chk`` compares pairs with taken memory records at each
+       retirement.
+     - ``walk_kill_pair_window``, the kill sweep of ``tb_walker``
+   * - DR35
+     - A released partition of a split job whose first table line has not been
+       requested (every table tag busy, or the kill in the window cycles) is
+       aborted. If translation waited for the line, the slot would get no kill
+       record, and its grant would hold a fetch slot that never retires.
+     - high
+     - A killed slot is translated without its lines: its kill entry is issued
+       as soon as the pending buffer has room (``a_kill_entry`` in
+       ``bza_walker_chk``). Slots other than the translated one also leave
+       ``PREFETCH_AHEAD`` + 1 table tags free.
+     - ``walk_abort_before_first_line``, the early kill sweep of ``tb_walker``
+   * - DR36
+     - The scheduler checker bounded every unit's retirements by the released
+       partitions, so a query loader, fetch unit or write-back unit that
+       retired a partition before its grant would pass, and no assertion
+       stopped the walker from sending a record of an ungranted partition.
+     - low
+     - Retirements of those three units are bounded by grants and the walker's
+       by releases. ``bza_walker_chk`` asserts that a record is sent only for a
+       granted partition and that each ``grant_walk`` pulse names the job of the
+       oldest ungranted slot.
+     - ``make unit-sched``, ``make unit-walker`` and every top-level test
+   * - DR37
+     - A ``grant_walk`` pulse registered in the cycle before ``rst_n`` falls
+       would still be high in the first cycle of reset.
+     - low
+     - ``grant_walk.valid`` is gated by ``rst_n``, and the walker ignores it in
+       reset.
+     - the reset test of ``tb_sched``, ``reset_mid_traffic``
+   * - DR38
+     - In the short-job run the KV burst issue leaves about eight granted blocks
+       and three bypass entries in the pending buffer while it waits for reorder
+       slots, so ``PEND_DEPTH`` of 32 holds about two 128-token partitions
+       ahead, not three.
+     - low
+     - The budget is stated with ``BLOCK_QUEUE_DEPTH`` and the granted entries
+       that wait. The rate is measured with the account's no-grant state.
+     - ``perf_short_jobs_n1``, ``perf_short_jobs_n1_whole``
+   * - DR39
+     - The specification said that a job reads only the table entries of the
+       blocks that it fetches, and its ordering rule spoke of lines for scale
+       pairs too. A job killed before its grant has read lines and pairs of
+       blocks that it never fetches, and a shared page's scale pair lies in the
+       same 64-byte line as pairs that other sequences' appends write.
+     - low
+     - The specification limits table and scale reads to positions 0 to
+       L - n - 1, lets reads made before a failure or abort stand, and names
+       the 8-byte pair as the unit of a scale-pair read.
+     - none (a wording of the specification)

@@ -23,14 +23,15 @@ Units
        first-error log. Owns the job kill vector.
    * - Scheduler
      - ``rtl/sched/``
-     - Splits jobs into partitions, keeps four partitions in the fetch path,
-       holds jobs behind unreserved appends of their sequence, counts partition
-       retirements and ends jobs.
+     - Splits jobs into partitions, releases them to the walker ahead of the
+       fetch path, keeps four partitions in the fetch path, holds jobs behind
+       unreserved appends of their sequence, counts partition retirements and
+       ends jobs.
    * - Block-table walker
      - ``rtl/walk/``
-     - Translation cache, block-table line and scale-pair reads, bounds and
-       scale checks. Produces one block record per page segment and, later,
-       the scale pair of each memory block record.
+     - Translation cache, block-table line and scale-pair reads ahead of the
+       fetch path, bounds and scale checks. Produces one block record per page
+       segment and, later, the scale pair of each memory block record.
    * - Read ports and KV fetch
      - ``rtl/fetch/``
      - Four read managers with KV and metadata queues, the metadata read hub,
@@ -54,14 +55,24 @@ Job flow
 
 The job queue sends each validated job to the scheduler on ``bza_job_if``. A job
 with a descriptor error is completed by the job queue at once and never reaches
-the scheduler. The scheduler numbers the job's partitions, and issues each
-partition on three ``bza_part_if`` channels (walker, query loader and write-back
-unit) in one order. A partition is issued only when all three channels accept it
-in the same cycle, and only while fewer than four partitions are in the fetch path.
-The scheduler asserts ``valid`` only in such a cycle, so a sink's ``ready`` must
-not depend on its ``valid``.
-Fetch slots are assigned round robin, so the slot number equals the partition's
-issue count modulo four.
+the scheduler. The scheduler numbers the job's partitions and hands each of them
+on in two steps, both in partition order:
+
+* the release, on ``part_walk``, once the ordering rules let the job start, the
+  walker has a free walker slot and the grant queue has room. From here on the
+  walker reads the partition's block-table lines and scale pairs.
+* the grant, on ``part_query`` and ``part_wb`` (and ``part_append`` for the first
+  partition of an append job) together with a pulse on ``grant_walk``, while
+  fewer than ``FETCH_SLOTS`` (four) partitions are in the fetch path. Only then
+  may the walker send the partition's block records.
+
+A partition enters the fetch path with its grant. At most ``RELEASE_AHEAD`` (four)
+released partitions wait for their grant. Every released partition is granted,
+also when its job is killed meanwhile, so that each unit sees every partition and
+retires it. The scheduler asserts ``valid`` on a channel only in a cycle in which
+every ``ready`` of that step is high, so a sink's ``ready`` must not depend on its
+``valid``. Fetch slots are assigned round robin, so the slot number equals the
+partition's release count modulo four, which is also its grant count modulo four.
 
 Each of four units returns one ``bza_retire_if`` pulse per partition, in partition
 order: the walker (all block-table and scale reads answered), the query loader (Q
@@ -71,8 +82,8 @@ completed) and the write-back unit (drained partition written and acknowledged, 
 kill seen). The write-back pulse of a split job's last partition is the exception:
 it is sent when the job's combine has ended, out of order with the other
 partitions (see Partition combine). A partition leaves the fetch path with its KV
-fetch retirement. The scheduler ends a job on ``bza_jobend_if`` when every issued
-partition has all four retirements and the job has no partition left to issue.
+fetch retirement. The scheduler ends a job on ``bza_jobend_if`` when every released
+partition has all four retirements and the job has no partition left to release.
 
 The job queue writes completion records in the order in which jobs become ready
 for them. A job is ready when it has ended, when its ``append_done`` has arrived
@@ -148,8 +159,10 @@ in ``job_kill``, a vector of 64 bits broadcast to every unit. A bit is cleared
 when the job's table entry is freed. Every unit checks the bit of the job that it
 is working on:
 
-* the scheduler issues no further partition of a killed job;
-* the walker stops translating and sends one block with ``fault`` and ``last`` set;
+* the scheduler releases no further partition of a killed job, and grants the
+  partitions that it has already released;
+* the walker stops translating and, once the partition is granted, sends one block
+  with ``fault`` and ``last`` set;
 * the KV fetch unit issues no further burst for the partition, waits for its
   outstanding bursts, discards its remaining tokens and sends one kill token;
 * the query loader stops reading and commits the shadow set as it stands, so the
@@ -270,20 +283,28 @@ in ``bza_append_write_chk`` and the arbiter side in ``bza_wr_arb_chk``.
 Block-table walker
 ------------------
 
-The walker (``bza_walker``, ``rtl/walk/``) takes each partition into one of four
-fetch slots in partition order and turns it into block records. The table window
-of a slot is computed in the three cycles after intake. For a job with ``append``
-set, the positions from L - n on are left out of the window and become bypass
-records. A slot retires, in partition order, once its last record has been taken
-and every table line and scale pair that it read has been answered.
+The walker (``bza_walker``, ``rtl/walk/``) takes each released partition into one
+of ``WALK_SLOTS`` walker slots in partition order and turns it into block records.
+``WALK_SLOTS`` is ``FETCH_SLOTS`` + ``RELEASE_AHEAD`` (eight), so the walker holds
+the four partitions of the fetch path and the released partitions that wait for
+their grant. The table window of a slot is computed in the three cycles after
+intake. For a job with ``append`` set, the positions from L - n on are left out of
+the window and become bypass records. A slot retires, in partition order, once its
+last record has been taken and every table line and scale pair that it read has
+been answered.
 
 The translation cache (``bza_walk_prefetch``) holds ``TC_LINES`` block-table lines
-of 16 entries in a ``bza_ram_1r1w``. Each fetch slot owns eight of them as a ring.
+of 16 entries in a ``bza_ram_1r1w``. Each walker slot owns four of them as a ring.
 A line's tag holds the job and the line address, so a line serves only the job that
 filled it. A slot reads its first lines as soon as its window is set, and while it
 is translated it reads up to ``PREFETCH_AHEAD`` lines past the line in use. The
-slot being translated is served first, then the slots behind it in issue order.
-Table reads go through requester 1 and are answered in order.
+slot being translated is served first, then the slots behind it in release order.
+Table reads go through requester 1 and are answered in order. At most
+``TABLE_TAGS`` (16) of them are outstanding, and a slot other than the one being
+translated sends a read only while fewer than ``TABLE_TAGS`` - ``PREFETCH_AHEAD`` -
+1 are, so the translated slot always finds tags for its line in use and the
+``PREFETCH_AHEAD`` lines after it. A slot that waits for translation reads at most
+its first ``PREFETCH_AHEAD`` + 1 lines.
 
 Translation (``bza_walk_xlate``) serves one slot at a time in slot order and issues
 one page segment per cycle while its line is in the cache and the pending buffer
@@ -304,10 +325,90 @@ has room. Three stages follow the issue:
    * - address
      - K page e + 2h, the K page address and the scale-pair address
 
-The output stage (``bza_walk_out``) keeps up to ``PEND_DEPTH`` translated blocks
-in flops. It reads the scale pair of every memory block through requester 2 in
-block order, sends the block record before the pair returns, and sends the pair
-on the scale channel when the block retires (see Performance).
+The output stage (``bza_walk_out``) keeps up to ``PEND_DEPTH`` (32) translated
+blocks in flops. It reads the scale pair of every memory block through requester 2
+in block order, sends the block record once the block's partition is granted, and
+sends the pair on the scale channel when the block retires (see Performance).
+
+Translation ahead of the fetch path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A released partition is translated as soon as the partitions before it are, whether
+or not it has its grant. Its table lines are read into its own cache lines, its
+blocks are checked and placed in the pending buffer, and their scale pairs are read
+and kept there. Only the block records wait. When the grant arrives, the first
+record of the partition can be on ``blocks`` three cycles later, once the records
+of the partitions before it have gone and the fetch unit is ready. The table line
+read and the scale-pair reads of a short partition are then off the path from the
+grant to its first KV burst, as far as the pending buffer lets translation run
+ahead (see Measured rates).
+
+How far ahead the walker reads is bounded three ways: by the released partitions
+(at most ``RELEASE_AHEAD`` beyond the fetch path), by the walker slots, and by the
+pending buffer. The pending buffer holds the entries of the granted partitions
+whose records the KV burst issue has not yet taken, or whose pairs have not yet
+been sent, and the entries of the partitions behind them. The burst issue takes a
+record only when its block queue (``BLOCK_QUEUE_DEPTH``, 16 blocks) has room and a
+reorder slot is free on a port pair, so the room left for reading ahead is
+``PEND_DEPTH`` less the granted entries that wait for a reorder slot. A 128-token
+partition of a job with n = 1 takes nine entries. When three such partitions are
+in the fetch path and their 48 bursts wait for 32 reorder slots, about eight of
+their blocks and their three bypass entries are still in the buffer, which leaves
+room for about two partitions ahead. The blocks of a long partition fill the
+buffer by themselves, as before, and its successor is translated once they
+drain.
+
+The prefetched state of a slot is its cache lines with their tags, its entries in
+the pending buffer with their scale pairs, the flag that records its grant, and its
+counts of outstanding table and scale reads. Nothing of it is shared with another
+slot or job.
+
+Reads ahead of the fetch path follow the same rules as the reads of a granted
+partition:
+
+* A partition is released only when the scheduler would have started its job, so
+  a job of a sequence is read ahead only after every older append of the sequence
+  has reserved its tracker entries.
+* Every scale-pair read is sent with ``req_check`` set and waits in the hub's
+  holding slot of requester 2 while it overlaps another job's reservation. The
+  scale reads that follow it in block order wait behind it. They all belong to
+  later partitions, so a held read never delays a granted partition that is ahead
+  of it.
+* The walker reads no table entry and no scale pair for the positions from L - n
+  on. A job's own appended positions take their scales from the append path,
+  which reads the pair of a page that it did not open through requester 6.
+* Block-table reads are not checked, because the block never writes a block
+  table.
+
+The message model of :doc:`ordering_model` makes a released job's walker and KV
+reads pending together and lets them issue in any order, so reading ahead adds no
+case to it.
+
+A kill of the job (abort, or a fault or dependency failure reported elsewhere)
+stops the slot's table and scale requests in the cycle in which its bit is seen.
+Reads already sent are answered and counted off. A killed slot is translated
+without its table lines. When translation reaches it, a kill entry is issued at
+once, whatever the cache holds, as soon as the pending buffer has room, and
+translation moves on to the next slot. The partition's first entry whose record
+has not been sent becomes a kill record, which leaves once the grant has arrived.
+Its later entries are dropped, each once its scale read, if one was sent, has been
+answered. A memory record that was taken before the kill still gets exactly one
+scale pair, in record order: the pair as read, with ``scale_bad`` set if the read
+returned an error, or a pair of no defined value if the kill came before the read
+was sent. The fetch unit discards the pairs of a killed partition with its tokens,
+so the count of pairs stays one per taken memory record. The slot retires when its
+outstanding reads are answered, and its cache lines are invalidated when it is
+freed. Reset clears every slot, tag, pending entry, grant flag, pointer and count
+of outstanding table and scale reads, and the walker ignores ``grant_walk`` while
+``rst_n`` is low.
+
+A fault found ahead of the fetch path (a bad table entry, a table or scale read
+error, or a bad scale pair) is held in its pending entry like any other block
+status. It is reported and its closing record sent only when the entry reaches the
+head of the pending buffer and its partition is granted, so faults are still
+reported in block order and after every earlier block's scale pair. The report
+kills only the faulting job. Its later partitions in the walker become kill
+records, and the partitions of other jobs go on as before.
 
 Walker timing
 ~~~~~~~~~~~~~
@@ -315,7 +416,8 @@ Walker timing
 ``make synth-walk`` synthesizes the walker alone with the stock OpenROAD flow for
 ASAP7 and times it before placement at the slow corner, with the 3.0 ns clock and
 external delays of 20% of the period on inputs and outputs. No path has negative
-slack.
+slack. The figures below were taken with four walker slots, before partitions
+were released ahead of their grant.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +464,7 @@ Append path and write tracker
 
 The append path (``rtl/append/``) takes the first partition of every job with
 ``append`` set from the scheduler on ``part_append``, in the cycle in which the
-partition is issued on the other three channels. The scheduler issues such a
+partition is granted on ``part_query`` and ``part_wb``. The scheduler grants such a
 partition only while ``part_append.ready`` is high and ignores that ready for other
 partitions. The scheduler runs with ``RESERVE_AT_ISSUE`` clear, so the next job of
 the sequence waits for ``append_reserved`` or ``append_failed``.
@@ -891,15 +993,16 @@ Performance
 -----------
 
 The fetch path is built to keep every read port's reorder slots filled. The walker
-sends a block record to the KV burst issue as soon as the block's table entry is
-translated, and reads the block's scale pair at the same time. The pair follows on
+translates released partitions ahead of their grant and reads each block's scale
+pair as soon as the block is translated. It sends a block record to the KV burst
+issue once the block is translated and its partition granted. The pair follows on
 the scale channel of ``bza_block_if`` (``scale_valid``, ``k_scale``, ``v_scale``,
 ``scale_bad``), one pair per memory block record in record order and never before
 the record is taken. The token merge keeps up to ``BLOCK_QUEUE_DEPTH`` pairs, which
 the block queue bounds, and joins each pair to its block before the block's first
 token. The KV bursts of a block therefore leave while its scale read is still in
 flight, and the walker translates up to ``PEND_DEPTH`` blocks ahead, across
-partition boundaries.
+partition and job boundaries.
 
 A pair that is not a positive normal FP32 value, or whose read returned an error,
 arrives with ``scale_bad`` set. The merge then sends the partition's kill token in
@@ -946,7 +1049,7 @@ applies is reported.
        some of them metadata
    * - 3
      - no block
-     - the walker has a partition but no block record ready
+     - the walker has a granted partition but no block record ready
    * - 4
      - scale wait
      - the walker's pending buffer is full of blocks waiting for their scale pairs,
@@ -956,15 +1059,22 @@ applies is reported.
      - the merge head waits for a query or drain credit
    * - 6
      - no partition
-     - the walker holds no partition
+     - the walker holds no partition at all
    * - 7
      - tracker
      - the write tracker holds the KV burst
+   * - 8
+     - no grant
+     - the walker holds partitions, and its next record belongs to one that has
+       not been granted
+
+When the walker has no record on ``blocks``, state 6 is tested first, then state
+8, then states 4 and 3.
 
 A second bound monitor in the same file, ``bza_append_account``, follows the
 append slots. In every cycle it reports how many slots are taken and whether the
 scheduler holds an append job's first partition only because no slot is free (the
-partition could otherwise issue). It also reports, per job, the take, the cycle in
+partition could otherwise be granted). It also reports, per job, the take, the cycle in
 which the first appended token becomes ready in the bypass buffer, the first cycle
 in which the token merge's head is that token (the merge asks for it), and the
 slot's free. The testbench prints these figures at the end of every test that
@@ -1124,6 +1234,8 @@ Full design
 
 With the append path connected, every job of the throughput runs reads its source
 token, writes it and takes it by bypass. ``make perf`` then measures the following.
+The figures of this section were taken before partitions were released ahead of
+their grant.
 The n = 1 rows were measured with append slots freed at the K of the last
 appended token, on the ROWS=8 build only. The n = 4 rows were measured while a slot
 was held until the job's ``job_end`` and have not been run since.
@@ -1168,8 +1280,8 @@ appended token per job is a small part of its long contexts. Its append account
 shows one or two slots taken in 95% of the cycles and no cycle in which the
 scheduler waited for a slot.
 
-An append job holds an append slot from the issue of its first partition, and the
-scheduler issues no such partition while the four slots are taken. While a slot
+An append job holds an append slot from the grant of its first partition, and the
+scheduler grants no such partition while the four slots are taken. While a slot
 was held until the job's ``job_end``, ``perf_short_jobs_n1`` measured 0.604
 tokens per cycle (ROWS=8 build). The append account was added with the change,
 so it has no figures for that design. The table gives it for the slot freed at the V pull of the
@@ -1234,6 +1346,143 @@ allows with four partitions of 128 tokens, so the rate is now set by how long th
 walker, the scale reads and the reorder slots keep a short partition in the fetch
 path. With n = 4, 45% of the idle cycles of the 128-token jobs wait for query and
 drain credits and 39% for reorder slots.
+
+Translation ahead of the fetch path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The release of partitions to the walker ahead of their grant was measured on the
+ROWS=8 build with the same tests and seeds. The figures before the change are the
+runs of the design described above, repeated on this build.
+
+.. list-table:: ``perf_short_jobs_n1`` and ``perf_short_jobs_n1_whole``, ROWS=8 build
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Figure
+     - interleaved, before
+     - interleaved, after
+     - whole bursts, before
+     - whole bursts, after
+   * - read rate, tokens per cycle
+     - 0.648
+     - 0.648
+     - 0.591
+     - 0.594
+   * - idle R-channel cycles, all ports
+     - 41,327
+     - 41,254
+     - 60,362
+     - 59,295
+   * - idle, 0 issuing
+     - 6,909
+     - 9,057
+     - 9,598
+     - 12,826
+   * - idle, 1 no slot
+     - 18,794
+     - 20,634
+     - 26,099
+     - 28,852
+   * - idle, 2 meta limit
+     - 527
+     - 487
+     - 156
+     - 324
+   * - idle, 3 no block
+     - 1,946
+     - 343
+     - 3,075
+     - 556
+   * - idle, 4 scale wait
+     - 11,061
+     - 8,407
+     - 18,959
+     - 14,873
+   * - idle, 6 no partition
+     - 2,090
+     - 2,318
+     - 2,475
+     - 1,856
+   * - idle, 8 no grant
+     - (no such state)
+     - 8
+     - (no such state)
+     - 8
+   * - append slot lifetime, cycles
+     - 769.9
+     - 768.9
+     - 843.6
+     - 840.6
+
+States 5 (credit) and 7 (tracker) had no idle cycle in any of the four runs.
+
+The change does not raise the rate. It moves idle cycles from waiting for a block
+record and for scale pairs to waiting for reorder slots, and the partitions still
+spend about 770 cycles in the fetch path. The four fetch slots do not bind: in
+only 8 idle cycles of each run was the walker's next record held for its grant.
+``FETCH_SLOTS`` was therefore not raised.
+
+The walker monitor of ``dv/sva/bza_fetch_account.sv`` explains why reading ahead
+does not help. Its figures, from the runs after the change, are printed by every
+perf test.
+
+.. list-table:: Walker and metadata figures after the change, ROWS=8 build
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Figure
+     - interleaved
+     - whole bursts
+   * - grants whose first entry had its scale pair, was waiting for it, was not
+       yet translated
+     - 0, 128, 128
+     - 0, 130, 126
+   * - first record of a partition, cycles after its grant
+     - 261.0
+     - 289.1
+   * - scale-pair read, cycles from its request to its answer
+     - 188.0
+     - 210.0
+   * - cycles with the pending buffer full
+     - 92.5%
+     - 93.4%
+   * - cycles with all 16 metadata slots of the hub busy
+     - 88.8%
+     - 90.3%
+   * - slots holding answered data that waits for its requester's order
+     - 4.89
+     - 4.77
+   * - cycles in which the next scale-pair read waits for a free slot
+     - 86.1%
+     - 87.6%
+
+The pending buffer is full almost all the time. About half of it holds records of
+granted partitions that wait for reorder slots, and the rest holds taken records
+whose scale pairs have not returned. Translation therefore runs ahead by less
+than a partition, and a partition's first record leaves about 260 cycles after its
+grant, behind the records of the partitions before it.
+
+The scale pairs are late because the hub's metadata slots are full. A 128-token job
+with n = 1 sends about 16.8 metadata bursts: eight scale pairs, four or five Q
+bursts, the table line, the source token, the append path's table entry and tail
+scale pair, and its share of the descriptor bursts. The hub has four slots per
+port (the specification's limit of four metadata bursts outstanding), and a slot
+stays busy until its requester has read the answer in request order, so about
+five slots at a time hold data that has already returned. At 0.648 tokens per
+cycle the jobs send 0.085 bursts per cycle, and with about 15.8 slots busy the
+mean slot lifetime is about 185 cycles against a mean memory latency of 108. The
+16 slots then carry 0.66 tokens per cycle, the measured rate. At 0.75 tokens per
+cycle a slot would have to be freed within 163 cycles of its issue on average.
+The scale-pair requester is the largest user, with about half of the bursts, and
+it waits for a free slot in 86% of the cycles.
+
+The next largest cause of idle cycles is therefore not in the walker. The reorder
+slots fill because the merge waits for late scale pairs and for late KV data in
+token order, and the scale pairs are late because the metadata slots are held
+through the in-order read-out of their answers. Reading ahead further cannot help
+while the metadata slots are the limit, so the walker's ``PEND_DEPTH`` and
+``RELEASE_AHEAD`` were left as designed. Freeing a metadata slot at its burst's
+last beat, rather than at its read-out, is a change of the metadata hub.
 
 Timing
 ~~~~~~
