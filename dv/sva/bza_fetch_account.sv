@@ -13,6 +13,7 @@ module bza_fetch_account
     input logic block_wait,
     input logic track_held,
     input logic merge_credit,
+    input logic merge_query,
     input logic merge_scale,
     input logic walk_busy,
     input logic walk_scale
@@ -28,10 +29,17 @@ module bza_fetch_account
   localparam int STATE_EMPTY = 6;
   localparam int STATE_HELD = 7;
 
+  // credit waits of the merge head, a second count beside STATE_CREDIT
+  localparam int CREDIT_NONE = 0;
+  localparam int CREDIT_QUERY = 1;
+  localparam int CREDIT_DRAIN = 2;
+
   import "DPI-C" function void bza_fetch_account(
     input int port,
     input int state
   );
+
+  import "DPI-C" function void bza_fetch_credit(input int kind);
 
   function automatic int reason(input int p);
     if (issue_push[p]) begin
@@ -60,6 +68,7 @@ module bza_fetch_account
       for (int p = 0; p < NUM_PORTS; p++) begin
         bza_fetch_account(p, reason(p));
       end
+      bza_fetch_credit(!merge_credit ? CREDIT_NONE : merge_query ? CREDIT_QUERY : CREDIT_DRAIN);
     end
   end
 
@@ -86,6 +95,7 @@ bind bza_fetch bza_fetch_account u_account (
     .track_held(u_issue.track_valid && u_issue.track_hold),
     .merge_credit(u_merge.blk_valid && !u_merge.dead && u_merge.present
                   && !(u_merge.query_ok && (!u_merge.part_final || u_merge.drain_ok))),
+    .merge_query(!u_merge.query_ok),
     .merge_scale(u_merge.blk_valid && !u_merge.dead && u_merge.present && !u_merge.scale_here),
     .walk_busy(|bza_top.walker.slot_busy),
     .walk_scale(!bza_top.walker.u_xlate.space)
@@ -170,4 +180,119 @@ bind bza_top bza_append_account u_append_account (
     .free(append.free_now),
     .free_job('{append.info[0].job, append.info[1].job, append.info[2].job, append.info[3].job}),
     .ended(append.ended)
+);
+
+module bza_query_account
+  import bza_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic intake,
+    input logic request_first,
+    input logic request_last,
+    input logic staged,
+    input logic copy_first,
+    input logic commit,
+    input logic query_take,
+    input logic drain_take,
+    input logic drain_free,
+    input logic copy_pending,
+    input logic copy_read,
+    input logic shadow_open,
+    input logic request_valid,
+    input logic request_ready,
+    input logic response_last,
+    input logic hub_go,
+    input logic [PORT_W-1:0] hub_port
+);
+
+  // events, numbered as in fetch_account.h
+  localparam int EVENT_INTAKE = 0;
+  localparam int EVENT_REQUEST_FIRST = 1;
+  localparam int EVENT_REQUEST_LAST = 2;
+  localparam int EVENT_STAGED = 3;
+  localparam int EVENT_COPY = 4;
+  localparam int EVENT_COMMIT = 5;
+  localparam int EVENT_QUERY_TAKE = 6;
+  localparam int EVENT_DRAIN_TAKE = 7;
+  localparam int EVENT_DRAIN_FREE = 8;
+
+  // copy stage, numbered as in fetch_account.h
+  localparam int COPY_IDLE = 0;
+  localparam int COPY_READS = 1;
+  localparam int COPY_SHADOW = 2;
+  localparam int COPY_BUSY = 3;
+
+  localparam int unsigned INFLIGHT_W = 8;
+
+  logic [INFLIGHT_W-1:0] inflight_q;
+
+  import "DPI-C" function void bza_query_cycle(
+    input int copy,
+    input int inflight
+  );
+
+  import "DPI-C" function void bza_query_event(input int kind);
+
+  import "DPI-C" function void bza_query_burst(input int port);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + INFLIGHT_W'(request_valid && request_ready)
+          - INFLIGHT_W'(response_last);
+    end
+  end
+
+  function automatic int copy_state();
+    if (!copy_pending) begin
+      return COPY_IDLE;
+    end
+    if (copy_read || commit) begin
+      return COPY_BUSY;
+    end
+    return shadow_open ? COPY_READS : COPY_SHADOW;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bza_query_cycle(copy_state(), int'(inflight_q));
+      if (intake) bza_query_event(EVENT_INTAKE);
+      if (request_first) bza_query_event(EVENT_REQUEST_FIRST);
+      if (request_last) bza_query_event(EVENT_REQUEST_LAST);
+      if (staged) bza_query_event(EVENT_STAGED);
+      if (copy_first) bza_query_event(EVENT_COPY);
+      if (commit) bza_query_event(EVENT_COMMIT);
+      if (query_take) bza_query_event(EVENT_QUERY_TAKE);
+      if (drain_take) bza_query_event(EVENT_DRAIN_TAKE);
+      if (drain_free) bza_query_event(EVENT_DRAIN_FREE);
+      if (hub_go) bza_query_burst(int'(hub_port));
+    end
+  end
+
+endmodule
+
+// Every event comes once per partition and in partition order, so the testbench pairs the
+// n-th event of each kind. The response count is taken at the loader, after the hub's buffer.
+bind bza_top bza_query_account u_query_account (
+    .clk(clk),
+    .rst_n(rst_n),
+    .intake(qload.accept),
+    .request_first(qload.rq_start),
+    .request_last(qload.rq_finish),
+    .staged(qload.rs_complete),
+    .copy_first(qload.copy_read && qload.copy_count == '0),
+    .commit(qload.commit_now),
+    .query_take(fetch.u_merge.take_query),
+    .drain_take(fetch.u_merge.take_drain),
+    .drain_free(drain.free),
+    .copy_pending(qload.cp_pending && !qload.cp_skip),
+    .copy_read(qload.copy_read),
+    .shadow_open(qload.shadow_open),
+    .request_valid(qload.query_rd.req_valid),
+    .request_ready(qload.query_rd.req_ready),
+    .response_last(qload.beat_take && qload.query_rd.rsp_last),
+    .hub_go(fetch.u_hub.go && int'(fetch.u_hub.sel) == int'(META_REQ_QUERY)),
+    .hub_port(fetch.u_hub.go_port)
 );

@@ -35,10 +35,93 @@ void FetchReports::report(int port, int state) {
   states_[port] = state;
 }
 
+void FetchReports::report_credit(int kind) {
+  if (kind < 0 || kind >= kCredits) {
+    TB_ERROR("fetch monitor reported credit wait %d, not one from 0 to %d", kind, kCredits - 1);
+    return;
+  }
+  credit_ = kind;
+}
+
 std::array<int, kReadPorts> FetchReports::take() {
   const std::array<int, kReadPorts> states = states_;
   states_.fill(-1);
+  taken_credit_ = credit_;
+  credit_ = kCreditNone;
   return states;
+}
+
+void FetchReports::query_cycle(int copy, int inflight) {
+  if (copy < 0 || copy >= kCopyStates) {
+    TB_ERROR("query monitor reported copy state %d", copy);
+    return;
+  }
+  query_cycles_++;
+  copy_[copy]++;
+  if (inflight > 0) {
+    inflight_cycles_++;
+    inflight_sum_ += static_cast<uint64_t>(inflight);
+    inflight_max_ = std::max(inflight_max_, inflight);
+  }
+}
+
+// The cycle is counted by query_cycle, which the monitor calls before its events.
+void FetchReports::query_event(int kind) {
+  if (kind < 0 || kind >= kQueryEvents) {
+    TB_ERROR("query monitor reported event %d", kind);
+    return;
+  }
+  query_events_[kind].push_back(query_cycles_);
+}
+
+void FetchReports::query_burst(int port) {
+  if (port < 0 || port >= kReadPorts) {
+    TB_ERROR("query monitor reported a Q burst on port %d", port);
+    return;
+  }
+  query_bursts_[port]++;
+}
+
+void FetchReports::clear_query() {
+  query_cycles_ = 0;
+  copy_.fill(0);
+  inflight_sum_ = 0;
+  inflight_cycles_ = 0;
+  inflight_max_ = 0;
+  query_bursts_.fill(0);
+  for (auto &events : query_events_) events.clear();
+}
+
+// The account is cleared while no partition is under way, so the n-th event of every kind
+// belongs to the same partition.
+void FetchReports::print_query() const {
+  static const char *const kSteps[kQueryEvents - 1] = {
+      "intake to first Q request", "first to last Q request", "last Q request to all Q beats in",
+      "all Q beats in to copy start", "copy start to commit", "commit to first token",
+      "first to final token", "final token to drain free"};
+  printf("  query and drain steps, mean cycles over %zu partitions:\n", query_events_[kQueryIntake].size());
+  for (int step = 0; step + 1 < kQueryEvents; step++) {
+    const auto &from = query_events_[step];
+    const auto &to = query_events_[step + 1];
+    int64_t sum = 0;
+    size_t count = 0;
+    for (size_t i = 0; i < from.size() && i < to.size(); i++) {
+      sum += static_cast<int64_t>(to[i]) - static_cast<int64_t>(from[i]);
+      count++;
+    }
+    printf("    %-34s %8.1f (%zu)\n", kSteps[step], count ? static_cast<double>(sum) / count : 0.0, count);
+  }
+  const double cycles = static_cast<double>(std::max<uint64_t>(query_cycles_, 1));
+  printf("  Q copy stage, share of %llu cycles: idle %.1f%%, waiting for Q reads %.1f%%, waiting for the shadow set %.1f%%, "
+         "copying %.1f%%\n",
+         static_cast<unsigned long long>(query_cycles_), 100.0 * static_cast<double>(copy_[kCopyIdle]) / cycles,
+         100.0 * static_cast<double>(copy_[kCopyReads]) / cycles, 100.0 * static_cast<double>(copy_[kCopyShadow]) / cycles,
+         100.0 * static_cast<double>(copy_[kCopyBusy]) / cycles);
+  printf("  Q bursts in flight: %.2f mean over the %llu cycles with any, %d at most; bursts by port:",
+         inflight_cycles_ ? static_cast<double>(inflight_sum_) / static_cast<double>(inflight_cycles_) : 0.0,
+         static_cast<unsigned long long>(inflight_cycles_), inflight_max_);
+  for (int p = 0; p < kReadPorts; p++) printf(" rd%d %llu", p, static_cast<unsigned long long>(query_bursts_[p]));
+  printf("\n");
 }
 
 void FetchReports::append_cycle(int occupied, int held) {
@@ -133,4 +216,20 @@ extern "C" void bza_append_event(int kind, int job, int value) {
 
 extern "C" void bza_fetch_account(int port, int state) {
   if (tb::current) tb::current->report(port, state);
+}
+
+extern "C" void bza_query_cycle(int copy, int inflight) {
+  if (tb::current) tb::current->query_cycle(copy, inflight);
+}
+
+extern "C" void bza_query_event(int kind) {
+  if (tb::current) tb::current->query_event(kind);
+}
+
+extern "C" void bza_query_burst(int port) {
+  if (tb::current) tb::current->query_burst(port);
+}
+
+extern "C" void bza_fetch_credit(int kind) {
+  if (tb::current) tb::current->report_credit(kind);
 }

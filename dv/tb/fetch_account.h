@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <vector>
 
 #include "axi_mem.h"
 
@@ -19,11 +20,38 @@ class FetchReports {
   void report(int port, int state);
   std::array<int, kReadPorts> take();
 
+  // The merge head's credit wait of the cycle last taken, reported once per cycle beside
+  // the port states, so that credit cycles can be split into query and drain credit.
+  enum Credit { kCreditNone = 0, kCreditQuery = 1, kCreditDrain = 2, kCredits };
+  void report_credit(int kind);
+  int taken_credit() const { return taken_credit_; }
+
   // append slots, reported by the bound append monitor
   enum AppendEvent { kAppendTake = 0, kAppendReady = 1, kAppendAsk = 2, kAppendFree = 3 };
   void append_cycle(int occupied, int held);
   void append_event(int kind, int job, int value);
   void print_append() const;
+
+  // Q loading and drain, reported by the bound query monitor. Each event comes once per
+  // partition and in partition order.
+  enum QueryEvent {
+    kQueryIntake = 0,
+    kQueryRequestFirst = 1,
+    kQueryRequestLast = 2,
+    kQueryStaged = 3,
+    kQueryCopy = 4,
+    kQueryCommit = 5,
+    kQueryTake = 6,
+    kDrainTake = 7,
+    kDrainFree = 8,
+    kQueryEvents
+  };
+  enum CopyState { kCopyIdle = 0, kCopyReads = 1, kCopyShadow = 2, kCopyBusy = 3, kCopyStates };
+  void query_cycle(int copy, int inflight);
+  void query_event(int kind);
+  void query_burst(int port);
+  void clear_query();
+  void print_query() const;
 
   // slots freed, and of those the ones freed before their job's job_end
   uint64_t append_freed() const { return freed_; }
@@ -42,6 +70,15 @@ class FetchReports {
   };
 
   std::array<int, kReadPorts> states_;
+  uint64_t query_cycles_ = 0;
+  std::array<uint64_t, kCopyStates> copy_{};
+  uint64_t inflight_sum_ = 0;
+  uint64_t inflight_cycles_ = 0;
+  int inflight_max_ = 0;
+  std::array<uint64_t, kReadPorts> query_bursts_{};
+  std::array<std::vector<uint64_t>, kQueryEvents> query_events_;
+  int credit_ = kCreditNone;
+  int taken_credit_ = kCreditNone;
   uint64_t append_cycles_ = 0;
   std::array<uint64_t, kSlots + 1> occupancy_{};
   uint64_t held_ = 0;
@@ -61,5 +98,9 @@ class FetchReports {
 }  // namespace tb
 
 extern "C" void bza_fetch_account(int port, int state);
+extern "C" void bza_fetch_credit(int kind);
+extern "C" void bza_query_cycle(int copy, int inflight);
+extern "C" void bza_query_event(int kind);
+extern "C" void bza_query_burst(int port);
 extern "C" void bza_append_cycle(int occupied, int held);
 extern "C" void bza_append_event(int kind, int job, int value);

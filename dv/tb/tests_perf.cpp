@@ -1,4 +1,6 @@
 #include <algorithm>
+#include <array>
+#include <string>
 
 #include "tests.h"
 
@@ -76,6 +78,49 @@ void report_account(const Bench &bench) {
   }
 }
 
+// idle credit cycles split by the credit that the merge head waits for
+class CreditSplit {
+ public:
+  explicit CreditSplit(Bench &bench) : bench_(bench) {
+    for (int p = 0; p < kReadPorts; p++) seen_[p] = bench.axi.stats(p).idle_by_state[kStateCredit];
+    bench.fetch_reports.clear_query();
+    bench.on_cycle = [this] { sample(); };
+  }
+  ~CreditSplit() { bench_.on_cycle = nullptr; }
+  CreditSplit(const CreditSplit &) = delete;
+  CreditSplit &operator=(const CreditSplit &) = delete;
+
+  void print() const {
+    uint64_t total = 0;
+    for (uint64_t count : idle_) total += count;
+    const double cycles = static_cast<double>(std::max<uint64_t>(total, 1));
+    printf("  idle credit cycles: query %llu (%.1f%%), drain %llu (%.1f%%), unsplit %llu\n",
+           static_cast<unsigned long long>(idle_[FetchReports::kCreditQuery]),
+           100.0 * static_cast<double>(idle_[FetchReports::kCreditQuery]) / cycles,
+           static_cast<unsigned long long>(idle_[FetchReports::kCreditDrain]),
+           100.0 * static_cast<double>(idle_[FetchReports::kCreditDrain]) / cycles,
+           static_cast<unsigned long long>(idle_[FetchReports::kCreditNone]));
+    bench_.fetch_reports.print_query();
+  }
+
+ private:
+  // state 5 of the fetch account
+  static constexpr int kStateCredit = 5;
+
+  void sample() {
+    const int kind = bench_.fetch_reports.taken_credit();
+    for (int p = 0; p < kReadPorts; p++) {
+      const uint64_t now = bench_.axi.stats(p).idle_by_state[kStateCredit];
+      idle_[kind] += now - seen_[p];
+      seen_[p] = now;
+    }
+  }
+
+  Bench &bench_;
+  std::array<uint64_t, kReadPorts> seen_{};
+  std::array<uint64_t, FetchReports::kCredits> idle_{};
+};
+
 void report_rate(Bench &bench, const char *workload, int n, double target) {
   const Rate rate = measure(bench);
   const uint32_t counted = bench.read(reg::counter(reg::kKvTokens));
@@ -106,28 +151,33 @@ void decode_batch(uint64_t seed, int n, ReturnPolicy policy) {
     bench.sw.submit(env.work.job(static_cast<uint8_t>(s), 0, len, n, true), expect);
   }
   bench.axi.clear_stats();
+  CreditSplit credit(bench);
   bench.sw.doorbell();
   bench.sw.wait_done(40'000'000);
   report_rate(bench, "decode batch of 64 sequences", n, 0.90);
+  credit.print();
   env.finish();
 }
 
-void short_jobs(uint64_t seed, int n, ReturnPolicy policy) {
+void short_jobs(uint64_t seed, int n, ReturnPolicy policy, int jobs = 256) {
   Env env(seed);
   Bench &bench = env.bench;
   bench.axi.config.policy = policy;
   bench.sb.keep_read_log = false;
   env.start();
-  for (int s = 0; s < 256; s++) {
+  for (int s = 0; s < jobs; s++) {
     env.work.sequence(static_cast<uint8_t>(s), 128 - n, 128);
     Expect expect = expect_ok();
     expect.committed = 1;
     bench.sw.submit(env.work.job(static_cast<uint8_t>(s), 0, 128, n, true), expect);
   }
   bench.axi.clear_stats();
+  CreditSplit credit(bench);
   bench.sw.doorbell();
   bench.sw.wait_done(4'000'000);
-  report_rate(bench, "256 back-to-back 128-token jobs", n, 0.75);
+  const std::string workload = std::to_string(jobs) + " back-to-back 128-token jobs";
+  report_rate(bench, workload.c_str(), n, 0.75);
+  credit.print();
   env.finish();
 }
 
@@ -172,6 +222,7 @@ TB_TEST(perf_decode_batch_n1, 0x5EED0601, 8) { decode_batch(seed, 1, ReturnPolic
 TB_TEST(perf_decode_batch_n4, 0x5EED0602, 32) { decode_batch(seed, 4, ReturnPolicy::kInterleaved); }
 TB_TEST(perf_short_jobs_n1, 0x5EED0603, 8) { short_jobs(seed, 1, ReturnPolicy::kInterleaved); }
 TB_TEST(perf_short_jobs_n4, 0x5EED0604, 32) { short_jobs(seed, 4, ReturnPolicy::kInterleaved); }
+TB_TEST(perf_short_jobs_n4_64, 0x5EED0604, 32) { short_jobs(seed, 4, ReturnPolicy::kInterleaved, 64); }
 
 // the same workloads and seeds with whole bursts on the R channel
 TB_TEST(perf_decode_batch_n1_whole, 0x5EED0601, 8) { decode_batch(seed, 1, ReturnPolicy::kWholeBurst); }
