@@ -515,6 +515,11 @@ applies is reported.
      - tracker
      - the write tracker holds the KV burst
 
+State 5 is split by a second report, ``bza_fetch_credit(kind)``, made once per
+cycle. It says whether the merge head lacks a query credit or, with its query
+credit taken, a drain credit. The perf tests of the decode batch and the short jobs
+print the idle cycles of state 5 under each of the two.
+
 A second bound monitor in the same file, ``bza_append_account``, follows the
 append slots. In every cycle it reports how many slots are taken and whether the
 scheduler holds an append job's first partition only because no slot is free (the
@@ -546,6 +551,39 @@ freed a slot.
    * - waited
      - jobs in which the merge asked before the token was ready, and their mean
        wait
+
+A third monitor, ``bza_query_account``, follows Q loading and the drain. Each of the
+events below comes once per partition and in partition order, so the testbench
+pairs the n-th event of every kind and prints the mean cycles from each event to
+the next. It also prints the share of cycles in which the query loader's copy
+stage is idle, waits for Q reads, waits for the shadow set or copies, the mean
+number of Q bursts in flight in the cycles with any, and the Q bursts that the hub
+sent to each port.
+
+.. list-table:: Query account events
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Cycle
+   * - intake
+     - the query loader takes the partition
+   * - first Q request
+     - the loader starts the partition's Q reads
+   * - last Q request
+     - the loader hands its last Q burst of the partition to the hub
+   * - all Q beats in
+     - the last Q beat of the partition is written to its staging set
+   * - copy start
+     - the first beat is read for the shadow set
+   * - commit
+     - the shadow set is committed, which gives the merge one query credit
+   * - first token
+     - the merge sends the partition's first token and takes the query credit
+   * - final token
+     - the merge sends the partition's final token and takes a drain credit
+   * - drain free
+     - the write-back unit frees the drain set
 
 Measured rates
 ~~~~~~~~~~~~~~
@@ -788,6 +826,71 @@ allows with four partitions of 128 tokens, so the rate is now set by how long th
 walker, the scale reads and the reorder slots keep a short partition in the fetch
 path. With n = 4, 45% of the idle cycles of the 128-token jobs wait for query and
 drain credits and 39% for reorder slots.
+
+With four query tokens the short jobs are set by Q loading. The test
+``perf_short_jobs_n4_64`` runs 64 jobs of the ``perf_short_jobs_n4`` workload on
+the ROWS=32 build, and its query account is given below. With 8-beat Q bursts and
+a shadow copy that began only once the whole set was staged, the test read 0.347
+tokens per cycle, one partition every 357 cycles. Every idle cycle of state 5
+waited for a query credit and none for a drain credit. The loader reads at most two
+partitions ahead of its retirement, so a partition waited 575 cycles from intake to
+its first Q request. Its 17 bursts, on all four ports alike, then took 318 cycles
+to leave the loader, with 9.2 Q bursts in flight on average and 17 at most. Each
+burst holds one of the port's four metadata response regions until its beats are
+read out, whatever its length. The last beat came 206 cycles after the last
+request and the copy took 129 cycles more, so the query credit came 654 cycles
+after the first request. The copy stage waited for Q reads in 51.5% of the cycles
+and for the shadow set in 0.1%. The first token followed the commit by 2 cycles,
+the merge sent the 128 tokens in 127 cycles and the drain set was freed 165
+cycles after the final token.
+
+The query loader now reads Q in bursts of up to 32 beats (about five per 32-row
+set, spread over the four ports) and copies each beat into the shadow set as soon
+as it is staged, so the copy overlaps the Q reads and starts before the last beat
+is in. The same test then reads 0.490 tokens per cycle, one partition every 253
+cycles. Idle cycles in state 5 fell from 17,168 to 908 (805 waiting for query
+credit, 103 for drain credit), and the copy stage now waits for the shadow set in
+23.9% of the cycles against 20.4% for Q reads. The idle cycles are now mostly
+state 1 (6,094) and state 4 (4,159, none before). The drain set is freed 165 to
+168 cycles after a partition's final token in both runs, close to the 171 cycles
+per partition that 0.75 tokens per cycle allows, so drain credit will bind near the
+target. ``perf_short_jobs_n4`` and the whole-burst runs have not been rerun with
+the new query loader.
+
+.. list-table:: Query account of ``perf_short_jobs_n4_64``, mean cycles per partition
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - 8-beat bursts, copy after staging
+     - 32-beat bursts, copy on arrival
+   * - intake to first Q request
+     - 575.2
+     - 203.4
+   * - first to last Q request
+     - 317.7
+     - 88.0
+   * - last Q request to all Q beats in
+     - 206.3
+     - 346.0
+   * - all Q beats in to copy start
+     - 1.0
+     - -118.6
+   * - copy start to commit
+     - 129.0
+     - 163.0
+   * - commit to first token
+     - 2.0
+     - 65.7
+   * - first to final token
+     - 127.0
+     - 205.4
+   * - final token to drain free
+     - 164.5
+     - 167.5
+   * - read rate, tokens per cycle
+     - 0.347
+     - 0.490
 
 Timing
 ~~~~~~

@@ -19,7 +19,10 @@ module bza_qload
   localparam int unsigned BEAT_CNT_W = BEAT_IDX_W + 1;
   localparam int unsigned STAGE_SETS = 2;
   localparam int unsigned STAGE_DEPTH = STAGE_SETS * SET_BEATS;
-  localparam int unsigned Q_BURST_BEATS = 8;
+  // Every burst holds one of a port's metadata response regions whatever its length, so Q is
+  // read in whole 32-beat bursts. A 32-row set then takes about four regions and not sixteen.
+  localparam int unsigned Q_BURST_BEATS =
+      (SET_BEATS < MAX_BURST_BEATS) ? SET_BEATS : MAX_BURST_BEATS;
   localparam int unsigned PAGE_4K_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned PAGE_4K_W = $clog2(PAGE_4K_BEATS);
   localparam int unsigned QUEUE_DEPTH = FETCH_SLOTS;
@@ -243,6 +246,8 @@ module bza_qload
   logic cp_pending;
   logic cp_skip;
   logic cp_staged;
+  logic cp_arriving;
+  logic cp_beat_here;
   logic shadow_open;
   logic copy_read;
   logic commit_now;
@@ -255,10 +260,16 @@ module bza_qload
   assign cp_skip = queue_failed[cp_index] || queue_killed[cp_index];
   assign cp_staged = cp_dist < rs_dist;
 
+  // The copy follows the responses of its own partition beat by beat, so the shadow set is
+  // written while the Q reads are still arriving. A faulty beat is never copied, because the
+  // partition's failed flag is set in the same cycle as the count that would admit it.
+  assign cp_arriving = cp_dist == rs_dist && copy_count < rs_count;
+  assign cp_beat_here = cp_staged || cp_arriving;
+
   // shadow_free may still be high in the cycle after a commit, so that cycle is skipped
   assign shadow_open = query.shadow_free && !query.commit;
 
-  assign copy_read = cp_pending && !cp_skip && cp_staged && shadow_open &&
+  assign copy_read = cp_pending && !cp_skip && cp_beat_here && shadow_open &&
       copy_count != queue_beats[cp_index];
   assign commit_now = cp_pending && shadow_open && !write_valid && queue_factor_valid[cp_index] &&
       (cp_skip || (cp_staged && copy_count == queue_beats[cp_index]));

@@ -1,7 +1,9 @@
 module bza_qload_chk
   import bza_pkg::*;
 #(
-    parameter int unsigned PTR_W = 3
+    parameter int unsigned PTR_W = 3,
+    parameter int unsigned CNT_W = 8,
+    parameter int unsigned BURST_BEATS = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +24,13 @@ module bza_qload_chk
     input logic [PTR_W-1:0] wr_dist,
     input logic [PTR_W-1:0] rq_dist,
     input logic [PTR_W-1:0] rs_dist,
-    input logic [PTR_W-1:0] cp_dist
+    input logic [PTR_W-1:0] cp_dist,
+    input logic copy_read,
+    input logic beat_take,
+    input logic copy_set,
+    input logic [CNT_W-1:0] copy_count,
+    input logic response_set,
+    input logic [CNT_W-1:0] response_count
 );
 
   default clocking cb @(posedge clk);
@@ -43,8 +51,8 @@ module bza_qload_chk
       err_job
   ));
 
-  // bursts of at most 8 aligned beats inside one 4 KB page
-  assert property (req_valid |-> req_beats_m1 < 5'd8 && req_addr[5:0] == '0 &&
+  // bursts of at most BURST_BEATS aligned beats inside one 4 KB page
+  assert property (req_valid |-> 32'(req_beats_m1) < BURST_BEATS && req_addr[5:0] == '0 &&
                    (7'(req_addr[11:6]) + 7'(req_beats_m1)) < 7'd64);
 
   // shadow writes only while the shadow set is free, and never with the commit
@@ -58,27 +66,41 @@ module bza_qload_chk
   assert property (cp_dist <= rq_dist);
   assert property (rq_dist <= PTR_W'(2));
 
+  // a copy behind arriving responses reads only beats already written
+  assert property (copy_read && cp_dist == rs_dist |-> copy_count < response_count);
+  assert property (copy_read && beat_take
+                   |-> {copy_set, copy_count} != {response_set, response_count});
+  assert property (copy_read |-> cp_dist <= rs_dist);
+
 endmodule
 
 bind bza_qload bza_qload_chk #(
-    .PTR_W(PTR_W)
+    .PTR_W(PTR_W),
+    .CNT_W(BEAT_CNT_W),
+    .BURST_BEATS(Q_BURST_BEATS)
 ) u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .req_valid   (query_rd.req_valid),
-    .req_ready   (query_rd.req_ready),
-    .req_addr    (query_rd.req_addr),
-    .req_beats_m1(query_rd.req_beats_m1),
-    .err_valid   (err.valid),
-    .err_ready   (err.ready),
-    .err_status  (err.status),
-    .err_addr    (err.addr),
-    .err_job     (err.job),
-    .wr_valid    (query.wr_valid),
-    .commit      (query.commit),
-    .shadow_free (query.shadow_free),
-    .wr_dist     (wr_dist),
-    .rq_dist     (rq_dist),
-    .rs_dist     (rs_dist),
-    .cp_dist     (cp_dist)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_valid     (query_rd.req_valid),
+    .req_ready     (query_rd.req_ready),
+    .req_addr      (query_rd.req_addr),
+    .req_beats_m1  (query_rd.req_beats_m1),
+    .err_valid     (err.valid),
+    .err_ready     (err.ready),
+    .err_status    (err.status),
+    .err_addr      (err.addr),
+    .err_job       (err.job),
+    .wr_valid      (query.wr_valid),
+    .commit        (query.commit),
+    .shadow_free   (query.shadow_free),
+    .wr_dist       (wr_dist),
+    .rq_dist       (rq_dist),
+    .rs_dist       (rs_dist),
+    .cp_dist       (cp_dist),
+    .copy_read     (copy_read),
+    .beat_take     (beat_take),
+    .copy_set      (cp_ptr[0]),
+    .copy_count    (copy_count),
+    .response_set  (rs_ptr[0]),
+    .response_count(rs_count)
 );
