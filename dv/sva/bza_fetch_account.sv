@@ -289,6 +289,33 @@ module bza_walk_account
       if (scale_rsp && scale_loads.size() != 0) begin
         bza_walk_event(EVENT_SCALE, int'(cycle - scale_loads.pop_front()));
       end
+    end
+  end
+
+endmodule
+
+bind bza_top bza_walk_account u_walk_account (
+    .clk(clk),
+    .rst_n(rst_n),
+    .take(walker.part.valid && walker.part.ready),
+    .table_ptr(walker.part.part.job.table_ptr),
+    .grant(walker.grant.valid),
+    .grant_slot(walker.grant_slot),
+    .pend(walker.u_out.pend),
+    .pend_done(walker.u_out.pend_done),
+    .pend_wr(walker.u_out.wr_ptr),
+    .pend_rd(walker.u_out.rd_ptr),
+    .pend_full(!walker.u_xlate.space),
+    .record_taken(walker.u_out.taken),
+    .record_slot(walker.u_out.record_slot_q),
+    .scale_load(walker.u_out.request_load),
+    .scale_rsp(walker.scale_rd.rsp_valid),
+    .meta_busy(fetch.u_hub.slot_busy_q),
+    .meta_done(fetch.u_hub.slot_done_q),
+    .scale_no_slot(fetch.u_hub.held_q[META_REQ_SCALE] && !fetch.u_hub.port_found[META_REQ_SCALE])
+);
+
+
 module bza_query_account
   import bza_pkg::*;
 (
@@ -380,25 +407,6 @@ module bza_query_account
 
 endmodule
 
-bind bza_top bza_walk_account u_walk_account (
-    .clk(clk),
-    .rst_n(rst_n),
-    .take(walker.part.valid && walker.part.ready),
-    .table_ptr(walker.part.part.job.table_ptr),
-    .grant(walker.grant.valid),
-    .grant_slot(walker.grant_slot),
-    .pend(walker.u_out.pend),
-    .pend_done(walker.u_out.pend_done),
-    .pend_wr(walker.u_out.wr_ptr),
-    .pend_rd(walker.u_out.rd_ptr),
-    .pend_full(!walker.u_xlate.space),
-    .record_taken(walker.u_out.taken),
-    .record_slot(walker.u_out.record_slot_q),
-    .scale_load(walker.u_out.request_load),
-    .scale_rsp(walker.scale_rd.rsp_valid),
-    .meta_busy(fetch.u_hub.slot_busy_q),
-    .meta_done(fetch.u_hub.slot_done_q),
-    .scale_no_slot(fetch.u_hub.held_q[META_REQ_SCALE] && !fetch.u_hub.port_found[META_REQ_SCALE])
 // Every event comes once per partition and in partition order, so the testbench pairs the
 // n-th event of each kind. The response count is taken at the loader, after the hub's buffer.
 bind bza_top bza_query_account u_query_account (
