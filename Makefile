@@ -375,25 +375,61 @@ netlist-test: $(addprefix netlist-synth-,$(NETLIST_UNITS))
 # the fan-in cone of the handshake outputs and the interrupt is kept, which leaves their
 # values as they are and makes the flat top fit in memory. Timing checks are left out,
 # because every delay of the cell models is zero.
+# $(1) flat netlist, $(2) its top, $(3) work folder, $(4) endings of the control port
+# names, $(5) options of the bench
+define xreset_run
+@echo "netlist: cone of the control outputs of $(2)"
+@TMPDIR=/tmp yosys -q -l $(3)/cone.log -p "$(foreach lib,$(NETLIST_LIBS),read_liberty -lib $(lib);) \
+  read_verilog $(1); hierarchy -top $(2)_netlist; \
+  select -set keep $(foreach name,$(4),o:*$(name)) i:*; delete -port o:* @keep %d; opt_clean -purge; stat; \
+  write_verilog -noattr $(3)/cone.v" || { tail -20 $(3)/cone.log; exit 1; }
+@awk '/^ +[0-9]+ cells$$/ { cells = $$1 } END { print "netlist: " cells " cells in the cone" }' $(3)/cone.log
+@$(PYTHON) dv/netlist/netlist.py xreset --netlist $(3)/cone.v --netlist-top $(2)_netlist \
+  --controls $(4) $(5) --out $(3)/xreset_tb.sv
+@echo "netlist: icarus $(2)"
+@iverilog -g2012 -gno-specify -o $(3)/xreset.vvp -s xreset_tb $(3)/xreset_tb.sv \
+  $(3)/cone.v $(NETLIST_MODELS) $(NETLIST_CELLS) > $(3)/iverilog.log 2>&1 \
+  || { tail -20 $(3)/iverilog.log; exit 1; }
+@vvp -n $(3)/xreset.vvp > $(3)/xreset.log 2>&1; \
+  grep -E "^(X|HIGH) " $(3)/xreset.log | head -40; grep -E "^xreset:|^RESULT" $(3)/xreset.log; \
+  grep -q "RESULT PASS" $(3)/xreset.log
+endef
+
 netlist-xreset: netlist-xreset-$(NETLIST_XRESET)
 
 netlist-xreset-%: netlist-synth-%
-	@echo "netlist: cone of the handshake outputs of $(SYNTH_$*_TOP)"
-	@TMPDIR=/tmp yosys -q -l $(BUILD)/netlist/$*/cone.log -p "$(foreach lib,$(NETLIST_LIBS),read_liberty -lib $(lib);) \
-	  read_verilog $(call netlist_flat,$*); hierarchy -top $(SYNTH_$*_TOP)_netlist; \
-	  select -set keep o:*valid o:*ready o:*irq i:*; delete -port o:* @keep %d; opt_clean -purge; stat; \
-	  write_verilog -noattr $(BUILD)/netlist/$*/cone.v" || { tail -20 $(BUILD)/netlist/$*/cone.log; exit 1; }
-	@awk '/^ +[0-9]+ cells$$/ { cells = $$1 } END { print "netlist: " cells " cells in the cone" }' $(BUILD)/netlist/$*/cone.log
-	@$(PYTHON) dv/netlist/netlist.py xreset --netlist $(BUILD)/netlist/$*/cone.v --netlist-top $(SYNTH_$*_TOP)_netlist \
-	  $(if $(filter bza_top,$(SYNTH_$*_TOP)),--low) --out $(BUILD)/netlist/$*/xreset_tb.sv
-	@echo "netlist: icarus $(SYNTH_$*_TOP)"
-	@iverilog -g2012 -gno-specify -o $(BUILD)/netlist/$*/xreset.vvp -s xreset_tb $(BUILD)/netlist/$*/xreset_tb.sv \
-	  $(BUILD)/netlist/$*/cone.v $(NETLIST_MODELS) $(NETLIST_CELLS) > $(BUILD)/netlist/$*/iverilog.log 2>&1 \
-	  || { tail -20 $(BUILD)/netlist/$*/iverilog.log; exit 1; }
-	@vvp -n $(BUILD)/netlist/$*/xreset.vvp > $(BUILD)/netlist/$*/xreset.log 2>&1; \
-	  grep -E "^(X|HIGH) " $(BUILD)/netlist/$*/xreset.log | head -40; grep -E "^xreset:|^RESULT" $(BUILD)/netlist/$*/xreset.log; \
-	  grep -q "RESULT PASS" $(BUILD)/netlist/$*/xreset.log
+	$(call xreset_run,$(call netlist_flat,$*),$(SYNTH_$*_TOP),$(BUILD)/netlist/$*,valid ready irq,$(if $(filter bza_top,$(SYNTH_$*_TOP)),--low))
 
+# The same check on the final netlist of a routed build, which has the buffers and the
+# clock tree of the layout. The flat top cannot be synthesized here, so its control
+# outputs are checked on the units that drive them. Builds of datapath alone have no
+# control output and are left out.
+PNR_XRESET_CONTROLS := valid ready busy irq
+# doorbell_error is a strobe from the register file into the interrupt unit, so it is
+# checked on the one and held low on the other
+PNR_front-regs_XRESET_CONTROLS := doorbell_error
+PNR_front-irq_XRESET_CONTROLS := doorbell_error
+PNR_XRESET_BUILDS ?= $(filter-out append-div append-lane front-stats softmax-sum score-count pv-lane \
+  softmax-scale softmax-exp2 score-tree,$(PNR_BUILDS))
+pnr_final = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+
+.PHONY: pnr-xreset
+
+pnr-xreset:
+	@status=0; for build in $(PNR_XRESET_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-xreset-$$build || status=1; \
+	done; exit $$status
+
+pnr-xreset-%:
+	@test -f $(call pnr_final,$*) || { echo "netlist: no routed netlist of $*, make pnr-$* first"; exit 1; }
+	@mkdir -p $(BUILD)/netlist/pnr-$*
+	@echo "netlist: flatten the routed $(PNR_$*_TOP)"
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/netlist/pnr-$*/flatten.log -p "$(foreach lib,$(NETLIST_LIBS),read_liberty -lib $(lib);) \
+	  read_verilog -lib $(filter %/empty.v,$(NETLIST_CELLS)); read_verilog $(call pnr_final,$*); \
+	  hierarchy -check -top $(PNR_$*_TOP); flatten; rename $(PNR_$*_TOP) $(PNR_$*_TOP)_netlist; stat; \
+	  write_verilog -noattr $(BUILD)/netlist/pnr-$*/netlist.v" \
+	  || { tail -20 $(BUILD)/netlist/pnr-$*/flatten.log; exit 1; }
+	$(call xreset_run,$(BUILD)/netlist/pnr-$*/netlist.v,$(PNR_$*_TOP),$(BUILD)/netlist/pnr-$*,$(PNR_XRESET_CONTROLS) $(PNR_$*_XRESET_CONTROLS),)
 
 # layout with the stock flow, from one config and one SDC
 # Units over about 40,000 cells are laid out as their sub-modules, with the parameters that

@@ -9,7 +9,7 @@ PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+|reg\s+)?(\[[^\]]+\]
 MODULE_RE = re.compile(r"^module\s+(\\\S+|\w+)")
 
 # handshake outputs and the interrupt, by the last part of the port name
-CONTROL_RE = re.compile(r"(valid|ready|irq)$")
+CONTROLS = ["valid", "ready", "irq"]
 
 
 def read_ports(path, top):
@@ -75,9 +75,10 @@ def xreset(args):
     ports = read_ports(args.netlist, args.netlist_top)
     inputs = [(w, n) for d, w, n in ports if d == "input" and n not in ("clk", "rst_n")]
     outputs = [(w, n) for d, w, n in ports if d == "output"]
-    controls = [n for _, n in outputs if CONTROL_RE.search(n)]
+    control_re = re.compile(f"({'|'.join(args.controls)})$")
+    controls = [n for _, n in outputs if control_re.search(n)]
     if not controls:
-        sys.exit("netlist: no handshake output found")
+        sys.exit("netlist: no control output found")
 
     out = ["`timescale 1ns / 10ps\n\nmodule xreset_tb;\n\n", "  reg clk = 1'b0;\n  reg rst_n = 1'b0;\n"]
     for width, name in inputs:
@@ -94,7 +95,7 @@ def xreset(args):
     # the manager side keeps its valids and readies low in reset, data stays X
     out.append("  task idle_inputs;\n    begin\n")
     for _, name in inputs:
-        value = "'0" if CONTROL_RE.search(name) else "'x"
+        value = "'0" if control_re.search(name) else "'x"
         out.append(f"      {flat(name)} = {value};\n")
     out.append("    end\n  endtask\n\n")
 
@@ -119,7 +120,7 @@ def xreset(args):
     out.append(f"    for (cycle = {args.reset_cycles}; cycle < {args.reset_cycles + args.idle_cycles}; "
                "cycle = cycle + 1) begin\n")
     out.append("      @(negedge clk);\n      check(0);\n    end\n")
-    out.append(f'    $display("xreset: %0d handshake outputs, %0d errors", {len(controls)}, errors);\n')
+    out.append(f'    $display("xreset: %0d control outputs, %0d errors", {len(controls)}, errors);\n')
     out.append('    if (errors == 0) $display("RESULT PASS");\n    else $display("RESULT FAIL");\n')
     out.append("    $finish;\n  end\n\nendmodule\n")
     with open(args.out, "w") as bench:
@@ -136,6 +137,7 @@ def main():
     xreset_parser = sub.add_parser("xreset")
     xreset_parser.add_argument("--reset-cycles", type=int, default=8)
     xreset_parser.add_argument("--idle-cycles", type=int, default=16)
+    xreset_parser.add_argument("--controls", nargs="+", default=CONTROLS)
     # only the top's ports must also be low in reset
     xreset_parser.add_argument("--low", action="store_true")
     for command in (wrap_parser, xreset_parser):

@@ -196,6 +196,7 @@ is missing and runs it.
 | `make pnr` | layout of every build of `PNR_BUILDS` with the OpenROAD flow, timed at both corners; fails on an unrouted net, a router DRC violation or negative slack (outside CI). `make pnr-<build>` runs one build. |
 | `make netlist-test` | `decode_one_token` in the 8-row harness with the front and query-loader netlists and the platform's cell models (outside CI) |
 | `make netlist-xreset` | the flat top's netlist started from X in Icarus, checking the handshake outputs and `irq` through reset; `netlist-xreset-<build>` does the same on a unit netlist (outside CI) |
+| `make pnr-xreset` | the same reset check on the final netlist of every routed build that has valid, ready, busy or interrupt outputs; `pnr-xreset-<build>` runs one build, after `make pnr-<build>` (outside CI) |
 
 `make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
 default. Every Verilator model, the two top-level models and the unit models, is
