@@ -400,16 +400,17 @@ netlist-xreset: netlist-xreset-$(NETLIST_XRESET)
 netlist-xreset-%: netlist-synth-%
 	$(call xreset_run,$(call netlist_flat,$*),$(SYNTH_$*_TOP),$(BUILD)/netlist/$*,valid ready irq,$(if $(filter bza_top,$(SYNTH_$*_TOP)),--low))
 
-# The same check on the final netlist of a routed build, which has the buffers and the
-# clock tree of the layout. The flat top cannot be synthesized here, so its control
-# outputs are checked on the units that drive them. Builds of datapath alone have no
-# control output and are left out.
+# The same check on the final netlist of a routed build, with the buffers and the clock
+# tree of the layout. The flat top cannot be synthesized here, so the top's control
+# outputs are checked on the units that drive them. Ports are picked by the ending of
+# their names, and strobes named otherwise are added per build. Inputs so picked are
+# held low. Datapath builds have no control port and are left out.
 PNR_XRESET_CONTROLS := valid ready busy irq
-# doorbell_error is a strobe from the register file into the interrupt unit, so it is
-# checked on the one and held low on the other
+# doorbell_error goes from the register file to the interrupt unit
 PNR_front-regs_XRESET_CONTROLS := doorbell_error
 PNR_front-irq_XRESET_CONTROLS := doorbell_error
-PNR_XRESET_BUILDS ?= $(filter-out append-div append-lane front-stats softmax-sum score-count pv-lane \
+PNR_append-div_XRESET_CONTROLS := start done
+PNR_XRESET_BUILDS ?= $(filter-out append-lane front-stats softmax-sum score-count pv-lane \
   softmax-scale softmax-exp2 score-tree,$(PNR_BUILDS))
 pnr_final = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 
