@@ -234,9 +234,7 @@ Timing
 The append path and the write tracker are each synthesized alone with the stock
 OpenROAD flow for ASAP7 and timed before placement at the slow corner, with the
 3.0 ns clock and external delays of 20% of the period on inputs and outputs.
-Neither build has a path with negative slack. The append build below was
-synthesized before slots were freed at the K of the last appended token, which
-added the owed-V state of each slot, and has not been run since.
+Neither build has a path with negative slack.
 
 .. list-table::
    :header-rows: 1
@@ -249,12 +247,12 @@ added the owed-V state of each slot, and has not been run since.
      - Slack
      - Worst path
    * - ``bza_append`` (``make synth-append``)
-     - 384,437
-     - 50,254.4
+     - 390,986
+     - 50,772.0
      - 8
-     - +0.64 ns
-     - table-stage queue through the block-table entry address
-       (``table_ptr`` plus the entry offset) to ``source_rd.req_addr``
+     - +0.73 ns
+     - registered source beat (``check_data``) through the value check to the
+       group maxima (``max_group``)
    * - ``bza_tracker`` (``make synth-tracker``)
      - 94,536
      - 10,336.0
@@ -263,13 +261,11 @@ added the owed-V state of each slot, and has not been run since.
      - ``write_check.job`` through the match of the checking job's entries and
        the age matrix to ``write_check.hold``
 
-The bypass buffer takes 246,454 cells of the append build, because its 32 kbit
+The bypass buffer takes 251,938 cells of the append build, because its 32 kbit
 are flops behind three read multiplexers. The 32 quantizer lanes and the two
-dividers (``quant``) take 81,996 cells. The 8 macros are the source buffer, 128 x
-512 bits as 128 x 64 fakeregfile tiles. The slowest register-to-register path of
-the append build runs from the registered source beat to the group maxima of the
-value check (``max_group``), with +0.69 ns of slack, and every path of the
-dividers and the quantizer lanes has at least that much.
+dividers (``quant``) take 81,971 cells. The 8 macros are the source buffer, 128 x
+512 bits as 128 x 64 fakeregfile tiles. Every path of the dividers and the
+quantizer lanes has more slack than the worst path in the table.
 
 The tracker's check ports are combinational, as the hub and the KV burst issue
 expect. A check takes 0.43 ns from its inputs to ``hold`` in the tracker build, and

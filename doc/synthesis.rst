@@ -155,9 +155,11 @@ under that limit stopped with an out-of-memory error) and passed under a 17 GB
 limit. The flat top and ``make synth-top-boxed`` were run before ``drain_valid_q``
 of ``bza_pv`` gave the free priority over the load and before the descriptor reader
 of the metadata hub took the error of its own beat (a 1-bit buffer beside the hub's
-data buffer). ``make synth-pv`` and ``make synth-top-boxed`` have not been rerun
-since. A rerun of the flat top at 2 rows on the RTL of commit 97fa9ee, through the
-flow's synthesis step alone as ``make netlist-synth`` runs it, had been in Yosys for
+data buffer). ``make synth-pv`` was rerun after the PV change, together with
+``make synth-pv-row`` for its row box, and gave the same cells, area and slack for
+the array and the row. ``make synth-top-boxed`` has not been rerun. A rerun of the
+flat top at 2 rows on the RTL of commit 97fa9ee, through the flow's synthesis step
+alone as ``make netlist-synth`` runs it, had been in Yosys for
 3 hours 11 minutes at a peak of 7.7 GB, on a machine with a load average of 20 to 30
 on 8 cores, and had mapped 140 modules with ABC (the last the write-back unit) when
 the figures of this page were recorded. Its cells, area and slack are therefore not yet known, and its timing
@@ -166,7 +168,7 @@ that a build may take here.
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
-tracker) add up to 31,024,418 cells, 3,521,169 um\ :sup:`2` and 128 macros. Only the
+tracker) add up to 31,030,967 cells, 3,521,687 um\ :sup:`2` and 128 macros. Only the
 top-level write arbiter (2,197 cells in the 2-row top) is left out of that sum.
 
 Netlist checks

@@ -129,11 +129,11 @@ them has a path with negative slack. The top has not been synthesized at 32 rows
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 60,938 | 7,756 | 0 | +1.44 ns | `make synth-sched` |
 | walker `bza_walker` | 54,759 | 9,686 | 8 | +1.33 ns | `make synth-walk` |
-| append path `bza_append` | 384,437 | 50,254 | 8 | +0.64 ns | `make synth-append` |
+| append path `bza_append` | 390,986 | 50,772 | 8 | +0.73 ns | `make synth-append` |
 | write tracker `bza_tracker` | 94,536 | 10,336 | 0 | +1.37 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,747,746 + 2 PV and 2 score rows = 3,491,064 | 446,079 | 120 | +0.70 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,024,418 | 3,521,169 | 128 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,030,967 | 3,521,687 | 128 | | sum of the unit rows above |
 
 Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
 constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
@@ -296,10 +296,9 @@ before.
   boxed. The largest top synthesized is at 2 rows, flat (`make synth-top
   SYNTH_ROWS=2`, 95 minutes at 7.7 GB, and a timing report that needs more than
   11 GB) and with its rows boxed (`make synth-top-boxed`). The PV and score arrays
-  are timed at 32 rows only through row models, not flat. `make synth-pv`, both top
-  builds, the fetch unit, the append path and the write-back unit were run before the
-  latest changes to their RTL and have not been rerun. Only setup is checked before
-  placement.
+  are timed at 32 rows only through row models, not flat. Both top builds, the fetch
+  unit and the write-back unit were run before the latest changes to their RTL and
+  have not been rerun. Only setup is checked before placement.
 - The soak was last run before the append slots were freed early: 29 of the 80 lines
   of `soak.list` decided in that run, all passing, with seed 1 on ROWS=32 stopped by
   the wall-clock limit on the loaded machine. Seed 16 had not been decided.
