@@ -409,6 +409,8 @@ PNR_XRESET_CONTROLS := valid ready busy irq
 # doorbell_error goes from the register file to the interrupt unit
 PNR_front-regs_XRESET_CONTROLS := doorbell_error
 PNR_front-irq_XRESET_CONTROLS := doorbell_error
+# these drive ports of the top, so their outputs must also be low in reset
+PNR_XRESET_LOW := fetch-rdport front-regs front-irq
 PNR_append-div_XRESET_CONTROLS := start done
 PNR_XRESET_BUILDS ?= $(filter-out append-lane front-stats softmax-sum score-count pv-lane \
   softmax-scale softmax-exp2 score-tree,$(PNR_BUILDS))
@@ -430,7 +432,7 @@ pnr-xreset-%:
 	  hierarchy -check -top $(PNR_$*_TOP); flatten; rename $(PNR_$*_TOP) $(PNR_$*_TOP)_netlist; stat; \
 	  write_verilog -noattr $(BUILD)/netlist/pnr-$*/netlist.v" \
 	  || { tail -20 $(BUILD)/netlist/pnr-$*/flatten.log; exit 1; }
-	$(call xreset_run,$(BUILD)/netlist/pnr-$*/netlist.v,$(PNR_$*_TOP),$(BUILD)/netlist/pnr-$*,$(PNR_XRESET_CONTROLS) $(PNR_$*_XRESET_CONTROLS),)
+	$(call xreset_run,$(BUILD)/netlist/pnr-$*/netlist.v,$(PNR_$*_TOP),$(BUILD)/netlist/pnr-$*,$(PNR_XRESET_CONTROLS) $(PNR_$*_XRESET_CONTROLS),$(if $(filter $*,$(PNR_XRESET_LOW)),--low))
 
 # layout with the stock flow, from one config and one SDC
 # Units over about 40,000 cells are laid out as their sub-modules, with the parameters that
