@@ -245,7 +245,67 @@ fit 8 rows, run by hand from ``build/netlist/tb`` with ``+list``. A copy of the
 query loader netlist with bit 0 of the query data inverted failed
 ``decode_one_token``, with 16 output bytes different from the model. The unit
 checks cover the AXI4-Lite handshakes and ``irq`` (front) and the write port
-(arbiter), but not the read ports, whose handshakes come from the fetch unit.
+(arbiter). The read ports, whose handshakes come from the fetch unit, are checked on
+the routed read port below.
+
+Routed netlists
+~~~~~~~~~~~~~~~
+
+The flat top cannot be synthesized on this machine in a session, so the requirement
+that the top leaves reset with every control output known is checked on the units
+that drive those outputs, in their laid-out form. ``make pnr-xreset-<build>`` takes
+the final netlist of a routed build (``6_final.v`` of the flow), with the buffers,
+the clock tree and the hold repair of its layout, and runs the same reset check on
+it. The fill, tap and decap cells are read as the empty modules of the platform, and
+the netlist is cut to the cone of the outputs whose names end in ``valid``,
+``ready``, ``busy`` or ``irq``. Inputs with those endings are held low, and every
+other input is X. A strobe with another name is added to the list of its build
+(``PNR_<build>_XRESET_CONTROLS``). ``doorbell_error`` goes from the register file to
+the interrupt unit, so it is checked as an output of ``pnr-front-regs`` and held low
+as an input of ``pnr-front-irq``, and the divider's ``start`` and ``done`` are added
+to ``pnr-append-div``. The read port, the register file and the interrupt unit drive
+ports of the top, so their checked outputs must also be low from the first edge in
+reset (``PNR_XRESET_LOW``). ``make pnr-xreset`` runs every build of ``PNR_BUILDS``
+except the datapath builds, which have no such port, and fails on a build without a
+routed netlist.
+
+.. list-table:: Reset check on routed netlists
+   :header-rows: 1
+   :widths: 30 16 14 16 24
+
+   * - Build
+     - Cells in the cone
+     - Outputs
+     - Result
+     - Target
+   * - interrupt ``bza_irq``
+     - 814
+     - 1
+     - pass, low in reset
+     - ``make pnr-xreset-front-irq``
+   * - read port ``bza_rdport``
+     - 117
+     - 6
+     - pass, low in reset
+     - ``make pnr-xreset-fetch-rdport``
+   * - completion writer ``bza_cpl_writer``
+     - 628
+     - 4
+     - pass
+     - ``make pnr-xreset-front-cpl``
+   * - register file ``bza_regs``
+     - 3,042
+     - 8
+     - pass, low in reset
+     - ``make pnr-xreset-front-regs``
+
+Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
+the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
+reorder buffer, the divider, the walker translation and the scheduler issue were not
+kept from their layout run, and the builds that have not been routed have no
+netlist, so the check has not run on them. The write arbiter, which drives the AXI4
+write port of the top, has no layout build, and its check runs on its synthesized
+netlist only.
 
 Not synthesized
 ---------------
@@ -610,18 +670,99 @@ Results
      - +0.014 (0.000)
      - 0
      - 0
+   * - ``make pnr-append-lane``
+     - 2,360
+     - 274.8
+     - 0
+     - +1.201 (0.000)
+     - +0.101 (0.000)
+     - +1.840 (0.000)
+     - +0.050 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-fetch-rdport``
+     - 3,246
+     - 448.4
+     - 0
+     - +1.475 (0.000)
+     - +0.066 (0.000)
+     - +1.638 (0.000)
+     - +0.051 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-front-stats``
+     - 3,114
+     - 392.9
+     - 0
+     - +1.761 (0.000)
+     - +0.065 (0.000)
+     - +2.131 (0.000)
+     - +0.049 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-front-cpl``
+     - 3,456
+     - 413.2
+     - 0
+     - +1.137 (0.000)
+     - +0.062 (0.000)
+     - +1.492 (0.000)
+     - +0.048 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-front-regs``
+     - 5,307
+     - 643.0
+     - 0
+     - +1.075 (0.000)
+     - +0.057 (0.000)
+     - +1.521 (0.000)
+     - +0.051 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-pv-lane``
+     - 5,606
+     - 649.6
+     - 0
+     - +1.249 (0.000)
+     - +0.034 (0.000)
+     - +1.872 (0.000)
+     - +0.034 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-score-count``
+     - 7,411
+     - 796.7
+     - 0
+     - +0.693 (0.000)
+     - +0.215 (0.000)
+     - +1.295 (0.000)
+     - +0.157 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
 build in the table passed. The largest peak memory of a step was 4.1 GB, in the
 detailed routing of ``pnr-fetch-reorder``.
 
-The builds were run one by one with ``make pnr-<build>``, two at a time with three
-threads each, on a shared 8-core machine whose load average was mostly between 18 and 38.
-The detailed router took most of the time, about 75 minutes for the 16 macros of
-the reorder buffer. Of the 32 builds in ``PNR_BUILDS``, the seven in the table were
-run to the end, among them the whole query loader, whose detailed routing took about
-90 minutes. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left
-and has no result. The other 24 builds have not been run, so ``make pnr`` has not been
-run as a whole, and the write tracker, write-back unit, PV array and score array have
-no routed build yet.
+The first seven builds of the table were run one by one with ``make pnr-<build>``,
+two at a time with three threads each, on a shared 8-core machine whose load average
+was mostly between 18 and 38. The detailed router took most of the time, about 75
+minutes for the 16 macros of the reorder buffer and about 90 minutes for the whole
+query loader. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left
+and has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
+``pnr-front-irq`` with the same figures, were run in a later session, smallest first,
+two at a time with two threads each (``NUM_CORES=2``) on six cores at a load average
+of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 46
+minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.0 GB, in
+``pnr-score-count``. Of the 32 builds in ``PNR_BUILDS``, the 14 in the table were run
+to the end. ``pnr-append-write`` and ``pnr-front-desc`` were still in routing when
+these figures were taken, and ``pnr-softmax-scale``, ``pnr-append-read``,
+``pnr-append-rsv``, ``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
+``pnr-softmax-exp2`` and ``pnr-score-tree`` have not been run. The walker, scheduler
+and write-back builds other than ``pnr-walk-xlate`` and ``pnr-sched-issue`` were left
+out of that session, because the RTL of those units was being changed, and those two
+were routed on the earlier RTL. ``make pnr`` has therefore not been run as a whole,
+and the write tracker, the write-back unit and the score dot-product tree have no
+routed build yet.

@@ -140,17 +140,29 @@ constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6
 and 50 ps, referenced to a flop's clock pin), and times each routed build at the slow
 (WC) and fast (BC) corners (`doc/synthesis.rst`, Layout). Units over 40,000 cells are
 laid out as sub-modules or at reduced parameters. The builds routed so far, each with
-no unrouted net, no router DRC violation and no negative slack:
+no unrouted net, no router DRC violation and no negative slack, are listed below. The
+flat top cannot be synthesized on this machine in a session, so the reset check from X
+runs on the routed netlists of the units instead (`make pnr-xreset-<build>`). Every
+valid, ready, busy and interrupt output of a build must be known after reset, and
+those of the builds that drive the top's ports must also be low in reset
+(`doc/synthesis.rst`, Netlist checks).
 
-| Build | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Measured by |
-|---|---|---|---|---|---|---|---|---|
-| query loader `bza_qload`, 32 rows | 15,107 | 6,146 | 16 | +1.384 ns | +0.049 ns | +1.691 ns | +0.014 ns | `make pnr-qload` |
-| reorder buffer `bza_reorder`, one of four ports | 3,942 | 4,809 | 16 | +1.496 ns | +0.037 ns | +1.689 ns | +0.013 ns | `make pnr-fetch-reorder` |
-| walker translation `bza_walk_xlate` | 7,882 | 863 | 0 | +1.138 ns | +0.089 ns | +1.497 ns | +0.049 ns | `make pnr-walk-xlate` |
-| scheduler issue `bza_sched_issue` | 4,532 | 594 | 0 | +1.380 ns | +0.073 ns | +1.615 ns | +0.051 ns | `make pnr-sched-issue` |
-| softmax running-sum lane `bza_acc_lane` | 3,117 | 339 | 0 | +1.483 ns | +0.050 ns | +1.991 ns | +0.052 ns | `make pnr-softmax-sum` |
-| append divider `bza_append_div`, one of two | 1,716 | 201 | 0 | +1.759 ns | +0.069 ns | +2.125 ns | +0.048 ns | `make pnr-append-div` |
-| interrupt `bza_irq` | 820 | 91 | 0 | +1.652 ns | +0.073 ns | +1.732 ns | +0.054 ns | `make pnr-front-irq` |
+| Build | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Reset from X | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| query loader `bza_qload`, 32 rows | 15,107 | 6,146 | 16 | +1.384 ns | +0.049 ns | +1.691 ns | +0.014 ns | not run | `make pnr-qload` |
+| reorder buffer `bza_reorder`, one of four ports | 3,942 | 4,809 | 16 | +1.496 ns | +0.037 ns | +1.689 ns | +0.013 ns | not run | `make pnr-fetch-reorder` |
+| walker translation `bza_walk_xlate` | 7,882 | 863 | 0 | +1.138 ns | +0.089 ns | +1.497 ns | +0.049 ns | not run | `make pnr-walk-xlate` |
+| scheduler issue `bza_sched_issue` | 4,532 | 594 | 0 | +1.380 ns | +0.073 ns | +1.615 ns | +0.051 ns | not run | `make pnr-sched-issue` |
+| softmax running-sum lane `bza_acc_lane` | 3,117 | 339 | 0 | +1.483 ns | +0.050 ns | +1.991 ns | +0.052 ns | no control output | `make pnr-softmax-sum` |
+| append divider `bza_append_div`, one of two | 1,716 | 201 | 0 | +1.759 ns | +0.069 ns | +2.125 ns | +0.048 ns | not run | `make pnr-append-div` |
+| interrupt `bza_irq` | 820 | 91 | 0 | +1.652 ns | +0.073 ns | +1.732 ns | +0.054 ns | pass, 1 output | `make pnr-front-irq` |
+| append quantizer lane `bza_append_lane`, one of 32 | 2,360 | 275 | 0 | +1.201 ns | +0.101 ns | +1.840 ns | +0.050 ns | no control output | `make pnr-append-lane` |
+| read port `bza_rdport`, one of four | 3,246 | 448 | 0 | +1.475 ns | +0.066 ns | +1.638 ns | +0.051 ns | pass, 6 outputs | `make pnr-fetch-rdport` |
+| counters and error log `bza_stats` | 3,114 | 393 | 0 | +1.761 ns | +0.065 ns | +2.131 ns | +0.049 ns | no control output | `make pnr-front-stats` |
+| completion writer `bza_cpl_writer` | 3,456 | 413 | 0 | +1.137 ns | +0.062 ns | +1.492 ns | +0.048 ns | pass, 4 outputs | `make pnr-front-cpl` |
+| register file `bza_regs` | 5,307 | 643 | 0 | +1.075 ns | +0.057 ns | +1.521 ns | +0.051 ns | pass, 8 outputs | `make pnr-front-regs` |
+| PV accumulator lane `bza_pv_lanes`, one of 128 in a row | 5,606 | 650 | 0 | +1.249 ns | +0.034 ns | +1.872 ns | +0.034 ns | no control output | `make pnr-pv-lane` |
+| score sign count `bza_csa_tree`, 128 terms of 8 bits | 7,411 | 797 | 0 | +0.693 ns | +0.215 ns | +1.295 ns | +0.157 ns | no control output | `make pnr-score-count` |
 
 ## Layout
 
@@ -276,20 +288,35 @@ before.
   reservation then take longer than the first job needs to reach its first output
   write. `append_slots_recycled` shows four jobs overlapping with every slot freed
   before its job ends.
-- Layout (`make pnr`) has routed 6 of its 32 builds, all passing. The query loader
-  and the write-back serializer were still in detailed routing when these figures were
-  taken, the other 24 builds have not been run, and `make pnr` has not run as a whole.
-  The job table, the metadata hub, the append bypass buffer and the write-back
-  combiner, divider and converter have no parameter that brings them near 40,000
-  cells, so they are not laid out, and neither is the glue logic of each unit's top
-  module. The full-size design is not laid out. The port delays of `syn/pnr.sdc` are
-  referenced to a flop's clock pin, which assumes a clock tree balanced across units.
+- Layout (`make pnr`) has routed 14 of its 32 builds, all passing, and `make pnr` has
+  not run as a whole. `append-write` and `front-desc` were still in routing when these
+  figures were taken. `softmax-scale`, `append-read`, `append-rsv`, `tracker`,
+  `fetch-issue`, `fetch-merge`, `softmax-exp2` and `score-tree` have not been run. The
+  walker, scheduler and write-back builds (`walk-prefetch`, `walk-out`, `sched-queue`,
+  `sched-track`, `wb-ser`, `wb-wrq` and `wb-wr`) were left out of the latest run
+  because the RTL of those units was being changed at the time. `walk-xlate` and
+  `sched-issue` were routed on the earlier RTL of their units. Several builds stand
+  for a unit at reduced parameters: the write tracker at 4 entries of 16, one lane or
+  one row of the softmax, PV and score datapaths, and one of the read ports, reorder
+  buffers, quantizer lanes and dividers. The job table, the metadata hub, the append
+  bypass buffer and the write-back combiner, divider and converter have no parameter
+  that brings them near 40,000 cells, so they are not laid out, and neither is the
+  glue logic of each unit's top module. The full-size design is not laid out. The port
+  delays of `syn/pnr.sdc` are referenced to a flop's clock pin, which assumes a clock
+  tree balanced across units.
 - Netlist checks are partial. The harness needs at least 8 rows, and an 8-row flat top
   (about 8.7 M cells) does not fit this machine's simulators, so `make netlist-test`
   runs `decode_one_token` with only the front and query-loader netlists in place of
-  their RTL. The reset check from X in Icarus has passed on the front, query-loader and
-  write-arbiter netlists. On the flat top it has not run, because the top's synthesis
-  was stopped unfinished after more than three hours on the loaded machine.
+  their RTL. The reset check from X in Icarus has passed on the synthesized front,
+  query-loader and write-arbiter netlists, and on the routed netlists of 4 layout
+  builds (`make pnr-xreset`). On the flat top it has not run, because the top's
+  synthesis was stopped unfinished after more than three hours on the loaded machine.
+  The top's control outputs are therefore checked only on the units that drive them:
+  one of the four read ports, the register file and the interrupt unit, each routed
+  and also low in reset, and the write arbiter, synthesized only. The routed netlists
+  of the query loader, the reorder buffer, the divider, the walker translation and the
+  scheduler issue were not kept from their layout run, so the check has not run on
+  them.
 - The top has not been synthesized at 32 rows. Its front end would elaborate the PV
   array at 32 rows, which alone took 41 minutes in `make synth-pv`, and it would map
   the softmax and write-back whole, because units with interface ports cannot be
