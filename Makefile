@@ -409,6 +409,10 @@ PNR_XRESET_CONTROLS := valid ready busy irq
 # doorbell_error goes from the register file to the interrupt unit
 PNR_front-regs_XRESET_CONTROLS := doorbell_error
 PNR_front-irq_XRESET_CONTROLS := doorbell_error
+# hold is the write tracker's answer to a read or write check
+PNR_tracker_XRESET_CONTROLS := hold
+PNR_append-write_XRESET_CONTROLS := hold
+PNR_fetch-issue_XRESET_CONTROLS := hold
 # these drive ports of the top, so their outputs must also be low in reset
 PNR_XRESET_LOW := fetch-rdport front-regs front-irq
 PNR_append-div_XRESET_CONTROLS := start done

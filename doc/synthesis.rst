@@ -262,8 +262,10 @@ the netlist is cut to the cone of the outputs whose names end in ``valid``,
 other input is X. A strobe with another name is added to the list of its build
 (``PNR_<build>_XRESET_CONTROLS``). ``doorbell_error`` goes from the register file to
 the interrupt unit, so it is checked as an output of ``pnr-front-regs`` and held low
-as an input of ``pnr-front-irq``, and the divider's ``start`` and ``done`` are added
-to ``pnr-append-div``. The read port, the register file and the interrupt unit drive
+as an input of ``pnr-front-irq``. The write tracker's ``hold`` answers a check, so it
+is checked on ``pnr-tracker`` and held low on ``pnr-append-write`` and
+``pnr-fetch-issue``, and the divider's ``start`` and ``done`` are added to
+``pnr-append-div``. The read port, the register file and the interrupt unit drive
 ports of the top, so their checked outputs must also be low from the first edge in
 reset (``PNR_XRESET_LOW``). ``make pnr-xreset`` runs every build of ``PNR_BUILDS``
 except the datapath builds, which have no such port, and fails on a build without a
