@@ -413,9 +413,9 @@ PNR_front-irq_XRESET_CONTROLS := doorbell_error
 PNR_tracker_XRESET_CONTROLS := hold
 PNR_append-write_XRESET_CONTROLS := hold
 PNR_fetch-issue_XRESET_CONTROLS := hold
+PNR_append-div_XRESET_CONTROLS := start done
 # these drive ports of the top, so their outputs must also be low in reset
 PNR_XRESET_LOW := fetch-rdport front-regs front-irq
-PNR_append-div_XRESET_CONTROLS := start done
 PNR_XRESET_BUILDS ?= $(filter-out append-lane front-stats softmax-sum score-count pv-lane \
   softmax-scale softmax-exp2 score-tree,$(PNR_BUILDS))
 pnr_final = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
