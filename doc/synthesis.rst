@@ -300,6 +300,11 @@ routed netlist.
      - 8
      - pass, low in reset
      - ``make pnr-xreset-front-regs``
+   * - descriptor fetch ``bza_desc_fetch``
+     - 2,350
+     - 7
+     - pass
+     - ``make pnr-xreset-front-desc``
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
@@ -742,6 +747,16 @@ Results
      - +0.157 (0.000)
      - 0
      - 0
+   * - ``make pnr-front-desc``
+     - 8,726
+     - 1218.1
+     - 0
+     - +1.007 (0.000)
+     - +0.055 (0.000)
+     - +1.460 (0.000)
+     - +0.046 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
@@ -757,12 +772,12 @@ and has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
 ``pnr-front-irq`` with the same figures, were run in a later session, smallest first,
 two at a time with two threads each (``NUM_CORES=2``) on six cores at a load average
 of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 46
-minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.0 GB, in
-``pnr-score-count``. Of the 32 builds in ``PNR_BUILDS``, the 14 in the table were run
-to the end. ``pnr-append-write`` and ``pnr-front-desc`` were still in routing when
-these figures were taken, and ``pnr-softmax-scale``, ``pnr-append-read``,
-``pnr-append-rsv``, ``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
-``pnr-softmax-exp2`` and ``pnr-score-tree`` have not been run. The walker, scheduler
+minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in
+the detailed routing of ``pnr-front-desc``. Of the 32 builds in ``PNR_BUILDS``, the 15 in the table were run
+to the end. ``pnr-append-write`` and ``pnr-softmax-scale`` were still in routing when
+these figures were taken, and ``pnr-append-read``, ``pnr-append-rsv``,
+``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``, ``pnr-softmax-exp2`` and
+``pnr-score-tree`` have not been run. The walker, scheduler
 and write-back builds other than ``pnr-walk-xlate`` and ``pnr-sched-issue`` were left
 out of that session, because the RTL of those units was being changed, and those two
 were routed on the earlier RTL. ``make pnr`` has therefore not been run as a whole,

@@ -163,6 +163,7 @@ those of the builds that drive the top's ports must also be low in reset
 | register file `bza_regs` | 5,307 | 643 | 0 | +1.075 ns | +0.057 ns | +1.521 ns | +0.051 ns | pass, 8 outputs | `make pnr-front-regs` |
 | PV accumulator lane `bza_pv_lanes`, one of 128 in a row | 5,606 | 650 | 0 | +1.249 ns | +0.034 ns | +1.872 ns | +0.034 ns | no control output | `make pnr-pv-lane` |
 | score sign count `bza_csa_tree`, 128 terms of 8 bits | 7,411 | 797 | 0 | +0.693 ns | +0.215 ns | +1.295 ns | +0.157 ns | no control output | `make pnr-score-count` |
+| descriptor fetch `bza_desc_fetch` | 8,726 | 1,218 | 0 | +1.007 ns | +0.055 ns | +1.460 ns | +0.046 ns | pass, 7 outputs | `make pnr-front-desc` |
 
 ## Layout
 
@@ -288,11 +289,11 @@ before.
   reservation then take longer than the first job needs to reach its first output
   write. `append_slots_recycled` shows four jobs overlapping with every slot freed
   before its job ends.
-- Layout (`make pnr`) has routed 14 of its 32 builds, all passing, and `make pnr` has
-  not run as a whole. `append-write` and `front-desc` were still in routing when these
-  figures were taken. `softmax-scale`, `append-read`, `append-rsv`, `tracker`,
-  `fetch-issue`, `fetch-merge`, `softmax-exp2` and `score-tree` have not been run. The
-  walker, scheduler and write-back builds (`walk-prefetch`, `walk-out`, `sched-queue`,
+- Layout (`make pnr`) has routed 15 of its 32 builds, all passing, and `make pnr` has
+  not run as a whole. `append-write` and `softmax-scale` were still in routing when
+  these figures were taken. `append-read`, `append-rsv`, `tracker`, `fetch-issue`,
+  `fetch-merge`, `softmax-exp2` and `score-tree` have not been run. The walker,
+  scheduler and write-back builds (`walk-prefetch`, `walk-out`, `sched-queue`,
   `sched-track`, `wb-ser`, `wb-wrq` and `wb-wr`) were left out of the latest run
   because the RTL of those units was being changed at the time. `walk-xlate` and
   `sched-issue` were routed on the earlier RTL of their units. Several builds stand
@@ -308,7 +309,7 @@ before.
   (about 8.7 M cells) does not fit this machine's simulators, so `make netlist-test`
   runs `decode_one_token` with only the front and query-loader netlists in place of
   their RTL. The reset check from X in Icarus has passed on the synthesized front,
-  query-loader and write-arbiter netlists, and on the routed netlists of 4 layout
+  query-loader and write-arbiter netlists, and on the routed netlists of five layout
   builds (`make pnr-xreset`). On the flat top it has not run, because the top's
   synthesis was stopped unfinished after more than three hours on the loaded machine.
   The top's control outputs are therefore checked only on the units that drive them:
