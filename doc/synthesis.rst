@@ -155,9 +155,11 @@ under that limit stopped with an out-of-memory error) and passed under a 17 GB
 limit. The flat top and ``make synth-top-boxed`` were run before ``drain_valid_q``
 of ``bza_pv`` gave the free priority over the load and before the descriptor reader
 of the metadata hub took the error of its own beat (a 1-bit buffer beside the hub's
-data buffer). ``make synth-pv`` and ``make synth-top-boxed`` have not been rerun
-since. A rerun of the flat top at 2 rows on the RTL of commit 97fa9ee, through the
-flow's synthesis step alone as ``make netlist-synth`` runs it, had been in Yosys for
+data buffer). ``make synth-pv`` was rerun after the PV change, together with
+``make synth-pv-row`` for its row box, and gave the same cells, area and slack for
+the array and the row. ``make synth-top-boxed`` has not been rerun. A rerun of the
+flat top at 2 rows on the RTL of commit 97fa9ee, through the flow's synthesis step
+alone as ``make netlist-synth`` runs it, had been in Yosys for
 3 hours 11 minutes at a peak of 7.7 GB, on a machine with a load average of 20 to 30
 on 8 cores, and had mapped 140 modules with ABC (the last the write-back unit) when
 the figures of this page were recorded. Its cells, area and slack are therefore not yet known, and its timing
@@ -166,7 +168,7 @@ that a build may take here.
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
-tracker) add up to 31,024,418 cells, 3,521,169 um\ :sup:`2` and 128 macros. Only the
+tracker) add up to 31,030,967 cells, 3,521,687 um\ :sup:`2` and 128 macros. Only the
 top-level write arbiter (2,197 cells in the 2-row top) is left out of that sum.
 
 Netlist checks
@@ -243,7 +245,74 @@ fit 8 rows, run by hand from ``build/netlist/tb`` with ``+list``. A copy of the
 query loader netlist with bit 0 of the query data inverted failed
 ``decode_one_token``, with 16 output bytes different from the model. The unit
 checks cover the AXI4-Lite handshakes and ``irq`` (front) and the write port
-(arbiter), but not the read ports, whose handshakes come from the fetch unit.
+(arbiter). The read ports, whose handshakes come from the fetch unit, are checked on
+the routed read port below.
+
+Routed netlists
+~~~~~~~~~~~~~~~
+
+The flat top cannot be synthesized on this machine in a session, so the requirement
+that the top leaves reset with every control output known is checked on the units
+that drive those outputs, in their laid-out form. ``make pnr-xreset-<build>`` takes
+the final netlist of a routed build (``6_final.v`` of the flow), with the buffers,
+the clock tree and the hold repair of its layout, and runs the same reset check on
+it. The fill, tap and decap cells are read as the empty modules of the platform, and
+the netlist is cut to the cone of the outputs whose names end in ``valid``,
+``ready``, ``busy`` or ``irq``. Inputs with those endings are held low, and every
+other input is X. A strobe with another name is added to the list of its build
+(``PNR_<build>_XRESET_CONTROLS``). ``doorbell_error`` goes from the register file to
+the interrupt unit, so it is checked as an output of ``pnr-front-regs`` and held low
+as an input of ``pnr-front-irq``. The write tracker's ``hold`` answers a check, so it
+is checked on ``pnr-tracker`` and held low on ``pnr-append-write`` and
+``pnr-fetch-issue``, and the divider's ``start`` and ``done`` are added to
+``pnr-append-div``. The read port, the register file and the interrupt unit drive
+ports of the top, so their checked outputs must also be low from the first edge in
+reset (``PNR_XRESET_LOW``). ``make pnr-xreset`` runs every build of ``PNR_BUILDS``
+except the datapath builds, which have no such port, and fails on a build without a
+routed netlist.
+
+.. list-table:: Reset check on routed netlists
+   :header-rows: 1
+   :widths: 30 16 14 16 24
+
+   * - Build
+     - Cells in the cone
+     - Outputs
+     - Result
+     - Target
+   * - interrupt ``bza_irq``
+     - 814
+     - 1
+     - pass, low in reset
+     - ``make pnr-xreset-front-irq``
+   * - read port ``bza_rdport``
+     - 117
+     - 6
+     - pass, low in reset
+     - ``make pnr-xreset-fetch-rdport``
+   * - completion writer ``bza_cpl_writer``
+     - 628
+     - 4
+     - pass
+     - ``make pnr-xreset-front-cpl``
+   * - register file ``bza_regs``
+     - 3,042
+     - 8
+     - pass, low in reset
+     - ``make pnr-xreset-front-regs``
+   * - descriptor fetch ``bza_desc_fetch``
+     - 2,350
+     - 7
+     - pass
+     - ``make pnr-xreset-front-desc``
+
+Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
+the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
+reorder buffer, the divider, the walker translation and the scheduler issue were not
+kept from their layout run, and the builds that have not been routed have no
+netlist, so the check has not run on them. The write arbiter, which drives the AXI4
+write port of the top, has no layout build, and its check runs on its synthesized
+netlist only.
 
 Not synthesized
 ---------------
@@ -608,18 +677,109 @@ Results
      - +0.014 (0.000)
      - 0
      - 0
+   * - ``make pnr-append-lane``
+     - 2,360
+     - 274.8
+     - 0
+     - +1.201 (0.000)
+     - +0.101 (0.000)
+     - +1.840 (0.000)
+     - +0.050 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-fetch-rdport``
+     - 3,246
+     - 448.4
+     - 0
+     - +1.475 (0.000)
+     - +0.066 (0.000)
+     - +1.638 (0.000)
+     - +0.051 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-front-stats``
+     - 3,114
+     - 392.9
+     - 0
+     - +1.761 (0.000)
+     - +0.065 (0.000)
+     - +2.131 (0.000)
+     - +0.049 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-front-cpl``
+     - 3,456
+     - 413.2
+     - 0
+     - +1.137 (0.000)
+     - +0.062 (0.000)
+     - +1.492 (0.000)
+     - +0.048 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-front-regs``
+     - 5,307
+     - 643.0
+     - 0
+     - +1.075 (0.000)
+     - +0.057 (0.000)
+     - +1.521 (0.000)
+     - +0.051 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-pv-lane``
+     - 5,606
+     - 649.6
+     - 0
+     - +1.249 (0.000)
+     - +0.034 (0.000)
+     - +1.872 (0.000)
+     - +0.034 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-score-count``
+     - 7,411
+     - 796.7
+     - 0
+     - +0.693 (0.000)
+     - +0.215 (0.000)
+     - +1.295 (0.000)
+     - +0.157 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-front-desc``
+     - 8,726
+     - 1218.1
+     - 0
+     - +1.007 (0.000)
+     - +0.055 (0.000)
+     - +1.460 (0.000)
+     - +0.046 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
 build in the table passed. The largest peak memory of a step was 4.1 GB, in the
 detailed routing of ``pnr-fetch-reorder``.
 
-The builds were run one by one with ``make pnr-<build>``, two at a time with three
-threads each, on a shared 8-core machine whose load average was mostly between 18 and 38.
-The detailed router took most of the time, about 75 minutes for the 16 macros of
-the reorder buffer. Of the 32 builds in ``PNR_BUILDS``, the seven in the table were
-run to the end, among them the whole query loader, whose detailed routing took about
-90 minutes. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left
-and has no result. The other 24 builds have not been run, so ``make pnr`` has not been
-run as a whole, and the write tracker, write-back unit, PV array and score array have
-no routed build yet.
+The first seven builds of the table were run one by one with ``make pnr-<build>``,
+two at a time with three threads each, on a shared 8-core machine whose load average
+was mostly between 18 and 38. The detailed router took most of the time, about 75
+minutes for the 16 macros of the reorder buffer and about 90 minutes for the whole
+query loader. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left
+and has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
+``pnr-front-irq`` with the same figures, were run in a later session, smallest first,
+two at a time with two threads each (``NUM_CORES=2``) on six cores at a load average
+of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 46
+minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in
+the detailed routing of ``pnr-front-desc``. Of the 32 builds in ``PNR_BUILDS``, the 15 in the table were run
+to the end. ``pnr-append-write`` and ``pnr-softmax-scale`` were still in routing when
+these figures were taken, and ``pnr-append-read``, ``pnr-append-rsv``,
+``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``, ``pnr-softmax-exp2`` and
+``pnr-score-tree`` have not been run. The walker, scheduler
+and write-back builds other than ``pnr-walk-xlate`` and ``pnr-sched-issue`` were left
+out of that session, because the RTL of those units was being changed, and those two
+were routed on the earlier RTL. ``make pnr`` has therefore not been run as a whole,
+and the write tracker, the write-back unit and the score dot-product tree have no
+routed build yet.
