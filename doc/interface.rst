@@ -170,9 +170,8 @@ lanes ``araddr mod 64`` to ``araddr mod 64 + 7``. Each read manager has at most 
 bursts outstanding (address accepted, last beat not yet received). Of those, at
 most 4 carry IDs 8 to 15, so at least 4 are always available to KV bursts. No two
 outstanding bursts on one port share an ID. Beats of different IDs may be returned
-in any order and interleaved. The block asserts ``rready`` whenever a burst is
-outstanding, except for a bounded number of cycles, because space for every burst
-is reserved before its address is issued.
+in any order and interleaved. The block asserts ``rready`` in every cycle after
+reset, because space for every burst is reserved before its address is issued.
 
 Writes use 64-byte beats (``awsize`` 6) that start on a 64-byte boundary. W beats
 follow the order of their AW requests. Write bursts with one AWID may be

@@ -1013,11 +1013,13 @@ the scale pairs of all earlier blocks have returned.
 
 The burst issue gives a block to the port pair whose turn it is, or to the other
 pair when the first has no free reorder slot or address-queue room. A reorder slot
-is freed as soon as its burst is complete and its block has sent its first token,
-while the merge and the V pulls still read it. The next burst takes the slot at
-once. The read port holds a beat of that burst on the R channel (``rready`` low)
-until the old rows are read, which the memory latency normally covers, so the
-R channel is not held in the throughput runs.
+leaves the slot ring as soon as its burst is complete and its block has sent its
+first token, while the merge and the V pulls still read it. The next burst of that
+slot is issued only when the merge no longer reads the slot and no V pull is owed
+on it (``idle`` from the reorder buffer), so its beats are written as they arrive
+and ``rready`` never falls. A beat held on the R channel would also hold the scale
+pairs, Q beats and combine reads behind it, which the merge may need before it can
+free the old rows.
 
 Fetch account
 ~~~~~~~~~~~~~

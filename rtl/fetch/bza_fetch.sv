@@ -50,7 +50,7 @@ module bza_fetch
   logic [NUM_PORTS-1:0] release_valid;
   logic [KV_SLOT_W-1:0] release_slot;
   logic [REORDER_SLOTS-1:0] busy[NUM_PORTS];
-  logic [REORDER_SLOTS-1:0] stale[NUM_PORTS];
+  logic [NUM_PORTS-1:0] slot_idle;
   logic [NUM_PORTS-1:0] rd_en;
   logic [BANK_ADDR_W-1:0] rd_row[NUM_PORTS];
   logic [TOKEN_BITS-1:0] rd_data[NUM_PORTS];
@@ -96,7 +96,6 @@ module bza_fetch
         .meta_valid(meta_ar_valid[p]),
         .meta_ready(meta_ar_ready[p]),
         .meta_ar(meta_ar[p]),
-        .stale(stale[p]),
         .kv_beat_valid(kv_beat[p]),
         .meta_beat_valid(meta_beat_valid[p]),
         .comb_beat_valid(comb_beat_valid[p]),
@@ -127,7 +126,7 @@ module bza_fetch
         .release_valid(release_valid[p]),
         .release_slot(release_slot),
         .busy(busy[p]),
-        .stale(stale[p]),
+        .idle(slot_idle[p]),
         .drop_valid(drop_valid[p]),
         .drop_slot(drop_slot[p]),
         .beat_valid(kv_beat[p]),
@@ -153,6 +152,7 @@ module bza_fetch
       .blocks(blocks),
       .job_kill(job_kill),
       .can_alloc(can_alloc),
+      .slot_idle(slot_idle),
       .alloc_slot(alloc_slot),
       .alloc(alloc),
       .drop_valid(drop_valid),

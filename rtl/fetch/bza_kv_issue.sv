@@ -7,6 +7,7 @@ module bza_kv_issue
     bza_block_if.sink blocks,
     input logic [NUM_JOBS-1:0] job_kill,
     input logic [NUM_PORTS-1:0] can_alloc,
+    input logic [NUM_PORTS-1:0] slot_idle,
     input logic [KV_SLOT_W-1:0] alloc_slot[NUM_PORTS],
     output logic [NUM_PORTS-1:0] alloc,
     output logic [NUM_PORTS-1:0] drop_valid,
@@ -108,7 +109,8 @@ module bza_kv_issue
 
   // the pairs take turns, but a block goes to the other pair when its own has no free slot
   for (genvar q = 0; q < PORT_PAIRS; q++) begin : g_pair
-    assign pair_room[q] = can_alloc[2*q] && can_alloc[2*q+1] && !arq_full[2*q] && !arq_full[2*q+1];
+    assign pair_room[q] = can_alloc[2*q] && can_alloc[2*q+1] && slot_idle[2*q] && slot_idle[2*q+1]
+        && !arq_full[2*q] && !arq_full[2*q+1];
   end
 
   assign pick = pair_room[pair_q] ? pair_q : !pair_q;

@@ -11,7 +11,6 @@ module bza_rdport
     input logic meta_valid,
     output logic meta_ready,
     input ar_req_t meta_ar,
-    input logic [REORDER_SLOTS-1:0] stale,
     output logic kv_beat_valid,
     output logic meta_beat_valid,
     output logic comb_beat_valid,
@@ -74,9 +73,7 @@ module bza_rdport
   assign axi.arlen = ar_q.len;
   assign axi.arsize = ar_q.size;
   assign axi.arburst = BURST_INCR;
-  // a beat for a reorder slot whose previous rows are still to be read waits on the channel
-  assign axi.rready = rready_q && rst_n && !(axi.rvalid && axi.rid < AXI_ID_W'(META_ID_BASE)
-      && stale[axi.rid[KV_SLOT_W-1:0]]);
+  assign axi.rready = rready_q && rst_n;
 
   // read data channel
   always_ff @(posedge clk) begin

@@ -14,8 +14,7 @@ module bza_rdport_chk
     input logic [AXI_ID_W-1:0] rid,
     input logic rlast,
     input logic rvalid,
-    input logic rready,
-    input logic [REORDER_SLOTS-1:0] stale
+    input logic rready
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -123,10 +122,9 @@ module bza_rdport_chk
       r_fire |-> rlast == (left_q[rid] == (AXI_LEN_W + 1)'(1)))
   else $error("rlast does not match arlen");
 
-  // rready falls only for a beat whose reorder rows are still to be read
+  // every read has its space before it leaves
   a_r_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) total_q != 0 && !(rvalid
-      && rid < AXI_ID_W'(META_ID_BASE) && stale[rid[KV_SLOT_W-1:0]]) |-> rready)
+  assert property (@(posedge clk) disable iff (!rst_n) total_q != 0 |-> rready)
   else $error("rready low with a burst outstanding");
 
 endmodule
@@ -144,6 +142,5 @@ bind bza_rdport bza_rdport_chk u_chk (
     .rid(axi.rid),
     .rlast(axi.rlast),
     .rvalid(axi.rvalid),
-    .rready(axi.rready),
-    .stale(stale)
+    .rready(axi.rready)
 );

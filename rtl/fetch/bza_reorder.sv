@@ -10,7 +10,7 @@ module bza_reorder
     input logic release_valid,
     input logic [KV_SLOT_W-1:0] release_slot,
     input logic [REORDER_SLOTS-1:0] busy,
-    output logic [REORDER_SLOTS-1:0] stale,
+    output logic idle,
     input logic drop_valid,
     input logic [KV_SLOT_W-1:0] drop_slot,
     input logic beat_valid,
@@ -32,7 +32,6 @@ module bza_reorder
   logic [REORDER_SLOTS-1:0] valid_q;
   logic [REORDER_SLOTS-1:0] done_q;
   logic [REORDER_SLOTS-1:0] released_q;
-  logic [REORDER_SLOTS-1:0] stale_q;
   logic [BEAT_COUNT_W-1:0] beats_q[REORDER_SLOTS];
   logic free_now;
   logic [KV_SLOT_W-1:0] beat_slot;
@@ -46,27 +45,11 @@ module bza_reorder
   assign can_alloc = used < SLOT_COUNT_W'(REORDER_SLOTS);
   assign alloc_slot = head_q[KV_SLOT_W-1:0];
   assign tail_slot = tail_q[KV_SLOT_W-1:0];
-  // A slot is freed once its burst is complete and its block has started, before the merge and
-  // the V pulls have read it. Its next burst takes the slot at once, and the read port holds
-  // back that burst's beats until the old rows are read, which the memory latency normally
-  // covers.
+  // A slot leaves the ring once its burst is complete and its block has started, before the
+  // merge and the V pulls have read it. The next burst of the slot is issued only when those
+  // reads are done, so that its beats never wait on the R channel.
   assign free_now = valid_q[tail_slot] && done_q[tail_slot] && released_q[tail_slot];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stale_q <= '0;
-    end else begin
-      for (int s = 0; s < REORDER_SLOTS; s++) begin
-        if (alloc && alloc_slot == KV_SLOT_W'(s)) begin
-          stale_q[s] <= busy[s];
-        end else if (!busy[s]) begin
-          stale_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign stale = stale_q;
+  assign idle = !busy[alloc_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

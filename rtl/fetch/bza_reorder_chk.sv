@@ -21,7 +21,6 @@ module bza_reorder_chk
     input logic [REORDER_SLOTS-1:0] valid_q,
     input logic [REORDER_SLOTS-1:0] done_q,
     input logic [REORDER_SLOTS-1:0] released_q,
-    input logic [REORDER_SLOTS-1:0] stale_q,
     input logic [REORDER_SLOTS-1:0] busy,
     input logic [BEAT_COUNT_W-1:0] beats_q[REORDER_SLOTS]
 );
@@ -76,9 +75,9 @@ module bza_reorder_chk
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> valid_q[rd_slot] || busy[rd_slot])
   else $error("read of a free slot");
 
-  a_beat_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> !stale_q[beat_slot])
-  else $error("beat written over rows that are still to be read");
+  a_alloc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !busy[alloc_slot])
+  else $error("slot allocated while its rows are still to be read");
 
   // Progress, as in the proof, with the bound taken from the run. The proof holds for every
   // bound on the time a slot is owed, and here the bound is the longest seen so far.
@@ -194,7 +193,6 @@ bind bza_reorder bza_reorder_chk u_chk (
     .valid_q(valid_q),
     .done_q(done_q),
     .released_q(released_q),
-    .stale_q(stale_q),
     .busy(busy),
     .beats_q(beats_q)
 );

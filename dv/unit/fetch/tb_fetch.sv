@@ -464,7 +464,7 @@ module tb_fetch;
   longint unsigned scenario_tokens;
   int unsigned bypass_tokens;
   // cycles in which a beat waited for the V pulls of its slot's previous burst
-  longint unsigned stale_stalls;
+  longint unsigned r_stalls;
 
   logic [NUM_PORTS-1:0] r_waiting;
 
@@ -822,7 +822,7 @@ module tb_fetch;
         on_error();
       end
       check_tracker();
-      stale_stalls += longint'($countones(r_waiting));
+      r_stalls += longint'($countones(r_waiting));
       kv_beat_pulses += longint'($countones(kv_beat));
       queued_drops += $countones(u_dut.u_issue.drop_valid);
       drive_scales();
@@ -925,7 +925,7 @@ module tb_fetch;
     meta_held_cycles = 0;
     kv_held_cycles = 0;
     bypass_tokens = 0;
-    stale_stalls = 0;
+    r_stalls = 0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       bypass_ready_at[j] = 0;
     end
@@ -1317,8 +1317,9 @@ module tb_fetch;
     check(bad_scales > 15, $sformatf("scale faults: only %0d bad scale pairs", bad_scales));
   endtask
 
-  // A V slot is reused while the compute path still pulls its last tokens. With a short memory
-  // latency the new burst's beats arrive first and must wait on the R channel.
+  // A V slot comes round again while the compute path still pulls its last tokens. Its next
+  // burst must wait at the issue, so that no beat waits on the R channel even with a short
+  // memory latency.
   task automatic run_slot_reuse();
     configure(SEED_SLOT_REUSE);
     mem_lat_min = 2;
@@ -1328,7 +1329,7 @@ module tb_fetch;
     meta_target = 20;
     add_random_parts(30, 300, 0, 10, 10);
     finish_scenario("slot reuse");
-    check(stale_stalls > 100, $sformatf("slot reuse: beats waited %0d cycles", stale_stalls));
+    check(r_stalls == 0, $sformatf("slot reuse: beats waited %0d cycles", r_stalls));
   endtask
 
   task automatic run_walker_fault();
