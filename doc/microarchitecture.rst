@@ -227,10 +227,7 @@ another requester. A held request whose job has its ``job_kill`` bit set is neve
 issued. The hub answers it with ``rsp_err`` set on each of its beats, after the
 requester's earlier bursts. Requesters 0, 4 and 5 are exempt, because the
 descriptor of a killed job still ends that job and an append killed after its
-reservation still writes. The job queue may hold at most four of the hub's sixteen
-response regions, because it reads descriptors far ahead and takes their
-responses only as the scheduler accepts jobs, and would otherwise starve the
-walker and the query loader.
+reservation still writes.
 
 .. list-table:: Metadata requesters
    :header-rows: 1
@@ -260,6 +257,65 @@ walker and the query loader.
 
 The partition combiner reads scratch partials on an address path of its own to
 every read port (see Partition combine), not through the hub.
+
+Burst slots and response regions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request is cut at 4 KB boundaries into pieces, and each piece is one burst. The
+hub keeps two resources per read port for these bursts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Resource
+     - Per port
+     - Held
+   * - burst slot (``slot_busy_q``)
+     - ``META_SLOTS`` (4)
+     - from the issue of the burst to its last beat. Slot s carries ID 8 + s.
+   * - response region (``region_busy_q``)
+     - ``META_REGIONS`` (8)
+     - from the issue of the burst until the requester has read the piece's last
+       beat. A region is 32 beats of the port's response buffer.
+
+The hub issues a piece to a port only while the port has a free slot, a free
+region and room in its address queue, and takes the lowest free slot and the lowest
+free region in the cycle of the issue. The slot records its region, and the
+requester's order queue records the port, the region and the beat count. Each beat
+is written into the region of its ID at the slot's beat count, so the space of every
+beat is reserved before the address leaves and an R beat never waits. The region
+keeps a done flag, set by the last beat, and an error flag, set by any beat with
+SLVERR or DECERR. The response buffer of a port is a ``bza_ram_1r1w`` of 256 x 512
+bits, with a 256 x 1 array beside it for the descriptor reader's per-beat errors.
+
+The slot is freed by the burst's last beat, so the ID can carry the next burst while
+the answer waits in its region for the requester's earlier answers. The
+specification's limit of 4 metadata bursts per port is kept by the slots and, for
+the hub and the combiner together, by ``meta_count_q`` (see Read engine, merge and
+row registers).
+
+Each requester reads its answers in its own request order. The head of its order
+queue is read once its region is done, and the port's buffer gives one beat per
+cycle to one of the requesters whose head is on that port, in round robin. A beat
+is read only while the requester's two-entry response queue has room after the
+cycle's pop. The region is freed in the cycle in which the piece's last beat is
+read.
+
+The order queue of a requester holds ``META_ORDER_DEPTH`` (16) pieces, issued and
+not yet read, and that of the job queue ``META_DESC_ORDER_DEPTH`` (4). A requester
+that stops taking answers therefore holds at most 16 of the 32 regions and no slot
+once its bursts have returned. The job queue is held to four, because it reads
+descriptors far ahead and takes their answers only as the scheduler accepts jobs.
+Every port has 4 regions more than slots, so answers that wait for their requester's
+order hold no ID as long as fewer than 4 of them are on a port. When a port's regions
+run out, its pieces go to the other ports.
+
+A kill or an error does not change the rules above. A held request of a killed job
+is answered from no region at all, with error beats that leave only after the
+requester's issued pieces have been read. Reset clears every slot, region, order
+queue and count. The memory system is reset with the block, so no beat of an earlier
+burst arrives afterwards.
 
 Writes
 ------
