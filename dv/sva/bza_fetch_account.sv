@@ -187,8 +187,8 @@ bind bza_top bza_append_account u_append_account (
     .ended(append.ended)
 );
 
-// The walker's read-ahead and the hub's metadata slots. Partitions taken by the walker are
-// reported by block table, so that tests can time an event from a release.
+// The walker's read-ahead, and the hub's burst IDs and response regions. Partitions taken by the
+// walker are reported by block table, so that tests can time an event from a release.
 module bza_walk_account
   import bza_pkg::*;
   import bza_walk_pkg::*;
@@ -209,8 +209,9 @@ module bza_walk_account
     input logic [WSLOT_W-1:0] record_slot,
     input logic scale_load,
     input logic scale_rsp,
-    input logic [META_SLOTS-1:0] meta_busy[NUM_PORTS],
-    input logic [META_SLOTS-1:0] meta_done[NUM_PORTS],
+    input logic [META_SLOTS-1:0] id_busy[NUM_PORTS],
+    input logic [META_REGIONS-1:0] region_busy[NUM_PORTS],
+    input logic [META_REGIONS-1:0] region_done[NUM_PORTS],
     input logic scale_no_slot
 );
 
@@ -227,8 +228,10 @@ module bza_walk_account
   import "DPI-C" function void bza_walk_release(input longint table_ptr);
   import "DPI-C" function void bza_walk_cycle(
     input int pend_full,
-    input int meta_busy,
-    input int meta_done,
+    input int ids_busy,
+    input int regions_busy,
+    input int regions_answered,
+    input int ports_out_of_regions,
     input int scale_no_slot
   );
   import "DPI-C" function void bza_walk_event(
@@ -261,16 +264,22 @@ module bza_walk_account
       first_owed = '0;
       scale_loads.delete();
     end else begin
-      int busy;
-      int done;
+      int ids;
+      int regions;
+      int answered;
+      int short_ports;
       cycle++;
-      busy = 0;
-      done = 0;
+      ids = 0;
+      regions = 0;
+      answered = 0;
+      short_ports = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        busy += $countones(meta_busy[p]);
-        done += $countones(meta_busy[p] & meta_done[p]);
+        ids += $countones(id_busy[p]);
+        regions += $countones(region_busy[p]);
+        answered += $countones(region_busy[p] & region_done[p]);
+        short_ports += int'(&region_busy[p] && !(&id_busy[p]));
       end
-      bza_walk_cycle(int'(pend_full), busy, done, int'(scale_no_slot));
+      bza_walk_cycle(int'(pend_full), ids, regions, answered, short_ports, int'(scale_no_slot));
       if (take) begin
         bza_walk_release(longint'(table_ptr));
       end
@@ -310,8 +319,9 @@ bind bza_top bza_walk_account u_walk_account (
     .record_slot(walker.u_out.record_slot_q),
     .scale_load(walker.u_out.request_load),
     .scale_rsp(walker.scale_rd.rsp_valid),
-    .meta_busy(fetch.u_hub.slot_busy_q),
-    .meta_done(fetch.u_hub.slot_done_q),
+    .id_busy(fetch.u_hub.slot_busy_q),
+    .region_busy(fetch.u_hub.region_busy_q),
+    .region_done(fetch.u_hub.region_done_q),
     .scale_no_slot(fetch.u_hub.held_q[META_REQ_SCALE] && !fetch.u_hub.port_found[META_REQ_SCALE])
 );
 

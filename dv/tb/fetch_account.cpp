@@ -185,15 +185,23 @@ void FetchReports::append_event(int kind, int job, int value) {
 
 void FetchReports::walk_release(uint64_t table) { releases_[table]++; }
 
-void FetchReports::walk_cycle(int pend_full, int meta_busy, int meta_done, int scale_no_slot) {
-  if (meta_busy < 0 || meta_busy > kMetaSlots || meta_done < 0 || meta_done > meta_busy) {
-    TB_ERROR("walker monitor reported %d metadata slots busy and %d done", meta_busy, meta_done);
+void FetchReports::walk_cycle(int pend_full, int ids_busy, int regions_busy, int regions_answered,
+                              int ports_out_of_regions, int scale_no_slot) {
+  if (ids_busy < 0 || ids_busy > kMetaIds || regions_busy < 0 || regions_busy > kMetaRegions ||
+      regions_answered < 0 || regions_answered > regions_busy || ports_out_of_regions < 0 ||
+      ports_out_of_regions > kReadPorts) {
+    TB_ERROR("walker monitor reported %d metadata IDs and %d regions busy, %d regions answered, %d ports out of regions",
+             ids_busy, regions_busy, regions_answered, ports_out_of_regions);
     return;
   }
   walk_cycles_++;
   if (pend_full) pend_full_++;
-  if (meta_busy == kMetaSlots) meta_full_++;
-  meta_done_sum_ += static_cast<uint64_t>(meta_done);
+  if (ids_busy == kMetaIds) ids_full_++;
+  ids_busy_sum_ += static_cast<uint64_t>(ids_busy);
+  if (regions_busy == kMetaRegions) regions_full_++;
+  regions_busy_sum_ += static_cast<uint64_t>(regions_busy);
+  answered_sum_ += static_cast<uint64_t>(regions_answered);
+  short_ports_sum_ += static_cast<uint64_t>(ports_out_of_regions);
   if (scale_no_slot) scale_no_slot_++;
 }
 
@@ -229,9 +237,13 @@ void FetchReports::print_walk() const {
          static_cast<unsigned long long>(grant_first_[0]), static_cast<unsigned long long>(grant_first_[1]),
          static_cast<unsigned long long>(grant_first_[2]), mean(first_record_sum_, first_records_),
          mean(scale_sum_, scale_reads_), 100.0 * static_cast<double>(pend_full_) / cycles);
-  printf("  metadata slots: all %d busy %.1f%% of cycles, %.2f holding answered data on average; "
-         "a scale read waits for a free slot %.1f%% of cycles\n",
-         kMetaSlots, 100.0 * static_cast<double>(meta_full_) / cycles, static_cast<double>(meta_done_sum_) / cycles,
+  printf("  metadata IDs: all %d busy %.1f%% of cycles, %.2f busy on average; response regions: all %d busy %.1f%% of "
+         "cycles, %.2f busy and %.2f holding answered data on average; a port is out of regions with an ID free "
+         "%.2f%% of port cycles; a scale read waits for a port %.1f%% of cycles\n",
+         kMetaIds, 100.0 * static_cast<double>(ids_full_) / cycles, static_cast<double>(ids_busy_sum_) / cycles,
+         kMetaRegions, 100.0 * static_cast<double>(regions_full_) / cycles,
+         static_cast<double>(regions_busy_sum_) / cycles, static_cast<double>(answered_sum_) / cycles,
+         100.0 * static_cast<double>(short_ports_sum_) / (cycles * kReadPorts),
          100.0 * static_cast<double>(scale_no_slot_) / cycles);
 }
 
@@ -270,8 +282,10 @@ extern "C" void bza_walk_release(long long table) {
   if (tb::current) tb::current->walk_release(static_cast<uint64_t>(table));
 }
 
-extern "C" void bza_walk_cycle(int pend_full, int meta_busy, int meta_done, int scale_no_slot) {
-  if (tb::current) tb::current->walk_cycle(pend_full, meta_busy, meta_done, scale_no_slot);
+extern "C" void bza_walk_cycle(int pend_full, int ids_busy, int regions_busy, int regions_answered,
+                               int ports_out_of_regions, int scale_no_slot) {
+  if (tb::current)
+    tb::current->walk_cycle(pend_full, ids_busy, regions_busy, regions_answered, ports_out_of_regions, scale_no_slot);
 }
 
 extern "C" void bza_walk_event(int kind, int value) {

@@ -36,9 +36,11 @@ class FetchReports {
   // partitions taken by the walker, by the block table of their job
   void walk_release(uint64_t table);
 
-  // walker read-ahead and metadata slots, reported by the bound walker monitor
+  // walker read-ahead, and the hub's burst IDs and response regions, reported by the bound
+  // walker monitor
   enum WalkEvent { kWalkGrant = 0, kWalkFirstRecord = 1, kWalkScale = 2 };
-  void walk_cycle(int pend_full, int meta_busy, int meta_done, int scale_no_slot);
+  void walk_cycle(int pend_full, int ids_busy, int regions_busy, int regions_answered, int ports_out_of_regions,
+                  int scale_no_slot);
   void walk_event(int kind, int value);
   void print_walk() const;
   uint64_t released(uint64_t table) const {
@@ -108,11 +110,16 @@ class FetchReports {
   uint64_t waited_jobs_ = 0;
   uint64_t wait_sum_ = 0;
   std::map<uint64_t, uint64_t> releases_;
-  static constexpr int kMetaSlots = 16;
+  static constexpr int kMetaIds = 16;
+  static constexpr int kMetaRegions = 32;
   uint64_t walk_cycles_ = 0;
   uint64_t pend_full_ = 0;
-  uint64_t meta_full_ = 0;
-  uint64_t meta_done_sum_ = 0;
+  uint64_t ids_full_ = 0;
+  uint64_t ids_busy_sum_ = 0;
+  uint64_t regions_full_ = 0;
+  uint64_t regions_busy_sum_ = 0;
+  uint64_t answered_sum_ = 0;
+  uint64_t short_ports_sum_ = 0;
   uint64_t scale_no_slot_ = 0;
   std::array<uint64_t, 3> grant_first_{};   // first entry with its pair, waiting for it, not translated
   uint64_t first_records_ = 0;
@@ -131,5 +138,6 @@ extern "C" void bza_query_burst(int port);
 extern "C" void bza_append_cycle(int occupied, int held);
 extern "C" void bza_append_event(int kind, int job, int value);
 extern "C" void bza_walk_release(long long table);
-extern "C" void bza_walk_cycle(int pend_full, int meta_busy, int meta_done, int scale_no_slot);
+extern "C" void bza_walk_cycle(int pend_full, int ids_busy, int regions_busy, int regions_answered,
+                               int ports_out_of_regions, int scale_no_slot);
 extern "C" void bza_walk_event(int kind, int value);

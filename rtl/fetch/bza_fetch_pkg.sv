@@ -24,15 +24,17 @@ package bza_fetch_pkg;
   localparam int unsigned ROOM_W = $clog2(BOUNDARY_BEATS + 1);
   localparam int unsigned AR_QUEUE_DEPTH = 2;
 
-  // metadata hub
+  // metadata hub: one burst slot per metadata ID, and response regions that outlive the burst
   localparam int unsigned META_SLOTS = META_MAX_OUTSTANDING;
   localparam int unsigned META_SLOT_W = $clog2(META_SLOTS);
-  localparam int unsigned META_BUF_DEPTH = META_SLOTS * MAX_BURST_BEATS;
+  localparam int unsigned META_REGIONS = 2 * META_SLOTS;
+  localparam int unsigned META_REGION_W = $clog2(META_REGIONS);
+  localparam int unsigned META_BUF_DEPTH = META_REGIONS * MAX_BURST_BEATS;
   localparam int unsigned BEAT_IDX_W = $clog2(MAX_BURST_BEATS);
   localparam int unsigned META_REQ_W = $clog2(NUM_META_REQ);
   localparam int unsigned META_ORDER_DEPTH = NUM_PORTS * META_SLOTS;
   // the job queue leaves read-ahead descriptors in the hub until the scheduler takes the job,
-  // so it is held to one port's share of the slots to keep the rest for the walker and Q
+  // so it is held to four unread bursts to keep the regions for the walker and Q
   localparam int unsigned META_DESC_ORDER_DEPTH = META_SLOTS;
   localparam int unsigned RSP_QUEUE_DEPTH = 2;
 
@@ -98,10 +100,10 @@ package bza_fetch_pkg;
 
   // metadata burst in a requester's response order
   typedef struct packed {
-    logic [PORT_W-1:0]      port;
-    logic [META_SLOT_W-1:0] slot;
-    logic [BEAT_IDX_W-1:0]  beats_m1;
-    logic                   last;
+    logic [PORT_W-1:0]        port;
+    logic [META_REGION_W-1:0] region;
+    logic [BEAT_IDX_W-1:0]    beats_m1;
+    logic                     last;
   } meta_order_t;
 
   typedef struct packed {

@@ -36,6 +36,7 @@ module bza_meta_hub
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_QUEUE_DEPTH + 1);
   localparam int unsigned UPPER_W = ADDR_W - BOUNDARY_SHIFT;
   localparam int unsigned META_COUNT_W = $clog2(META_SLOTS + 1);
+  localparam int unsigned META_BUF_W = $clog2(META_BUF_DEPTH);
 
   if (RSP_QUEUE_DEPTH != 2) begin : g_depth_check
     $error("response queue occupancy is decoded for a depth of two");
@@ -67,6 +68,7 @@ module bza_meta_hub
   logic [PORT_W-1:0] next_port_q[NUM_META_REQ];
   logic [NUM_PORTS-1:0] port_free;
   logic [META_SLOT_W-1:0] free_slot[NUM_PORTS];
+  logic [META_REGION_W-1:0] free_region[NUM_PORTS];
   logic [NUM_META_REQ-1:0] port_found;
   logic [PORT_W-1:0] port_pick[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] eligible;
@@ -75,8 +77,9 @@ module bza_meta_hub
   logic [META_REQ_W-1:0] sel;
   logic [PORT_W-1:0] go_port;
   logic [META_SLOT_W-1:0] go_slot;
+  logic [META_REGION_W-1:0] go_region;
 
-  // port queues and response slots
+  // port queues, burst slots and response regions
   logic [NUM_PORTS-1:0] arq_push;
   ar_req_t arq_in;
   logic [NUM_PORTS-1:0] arq_empty;
@@ -95,10 +98,14 @@ module bza_meta_hub
   logic [NUM_PORTS-1:0] meta_taken;
   logic [NUM_PORTS-1:0] meta_end;
   logic [META_SLOTS-1:0] slot_busy_q[NUM_PORTS];
-  logic [META_SLOTS-1:0] slot_done_q[NUM_PORTS];
-  logic [META_SLOTS-1:0] slot_err_q[NUM_PORTS];
+  logic [META_REGION_W-1:0] slot_region_q[NUM_PORTS][META_SLOTS];
   logic [BEAT_IDX_W-1:0] slot_count_q[NUM_PORTS][META_SLOTS];
+  logic [META_REGIONS-1:0] region_busy_q[NUM_PORTS];
+  logic [META_REGIONS-1:0] region_done_q[NUM_PORTS];
+  logic [META_REGIONS-1:0] region_err_q[NUM_PORTS];
   logic [META_SLOT_W-1:0] beat_slot[NUM_PORTS];
+  logic [META_REGION_W-1:0] beat_region[NUM_PORTS];
+  logic [META_BUF_W-1:0] beat_addr[NUM_PORTS];
   logic [AXI_DATA_W-1:0] buf_data[NUM_PORTS];
   logic [NUM_PORTS-1:0] buf_err;
 
@@ -116,7 +123,7 @@ module bza_meta_hub
   logic [NUM_PORTS-1:0] grant_any;
   logic [META_REQ_W-1:0] grant_req[NUM_PORTS];
   logic [NUM_PORTS-1:0] free_valid;
-  logic [META_SLOT_W-1:0] free_slot_idx[NUM_PORTS];
+  logic [META_REGION_W-1:0] free_region_idx[NUM_PORTS];
   logic [NUM_META_REQ-1:0] inflight_q;
   logic [PORT_W-1:0] inflight_port_q[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] inflight_last_q;
@@ -199,14 +206,25 @@ module bza_meta_hub
     end
   end
 
-  // port choice rotates per requester so its bursts spread over every port
+  // A piece needs a free ID and a free region of its port. The ID returns at the burst's
+  // last beat and the region once the requester has read the piece.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_free
-    assign port_free[p] = !(&slot_busy_q[p]) && !arq_full[p];
+    assign port_free[p] = !(&slot_busy_q[p]) && !(&region_busy_q[p]) && !arq_full[p];
+
     always_comb begin
       free_slot[p] = '0;
       for (int s = META_SLOTS - 1; s >= 0; s--) begin
         if (!slot_busy_q[p][s]) begin
           free_slot[p] = META_SLOT_W'(s);
+        end
+      end
+    end
+
+    always_comb begin
+      free_region[p] = '0;
+      for (int g = META_REGIONS - 1; g >= 0; g--) begin
+        if (!region_busy_q[p][g]) begin
+          free_region[p] = META_REGION_W'(g);
         end
       end
     end
@@ -236,8 +254,9 @@ module bza_meta_hub
     end
   end
 
-  assign go_port = port_pick[sel];
-  assign go_slot = free_slot[go_port];
+  assign go_port   = port_pick[sel];
+  assign go_slot   = free_slot[go_port];
+  assign go_region = free_region[go_port];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -305,8 +324,10 @@ module bza_meta_hub
       end
     end
 
-    // response buffer, one 32-beat region per ID
-    assign beat_slot[p] = beat[p].id[META_SLOT_W-1:0];
+    // response buffer, 32-beat regions taken at issue
+    assign beat_slot[p]   = beat[p].id[META_SLOT_W-1:0];
+    assign beat_region[p] = slot_region_q[p][beat_slot[p]];
+    assign beat_addr[p]   = {beat_region[p], slot_count_q[p][beat_slot[p]]};
 
     bza_ram_1r1w #(
         .DEPTH(META_BUF_DEPTH),
@@ -314,10 +335,10 @@ module bza_meta_hub
     ) u_buf (
         .clk(clk),
         .wr_en(beat_valid[p]),
-        .wr_addr({beat_slot[p], slot_count_q[p][beat_slot[p]]}),
+        .wr_addr(beat_addr[p]),
         .wr_data(beat[p].data),
         .rd_en(grant_any[p]),
-        .rd_addr({order_head[grant_req[p]].slot, rd_beat_q[grant_req[p]]}),
+        .rd_addr({order_head[grant_req[p]].region, rd_beat_q[grant_req[p]]}),
         .rd_data(buf_data[p])
     );
 
@@ -329,42 +350,62 @@ module bza_meta_hub
     ) u_buf_err (
         .clk(clk),
         .wr_en(beat_valid[p]),
-        .wr_addr({beat_slot[p], slot_count_q[p][beat_slot[p]]}),
+        .wr_addr(beat_addr[p]),
         .wr_data(beat[p].err),
         .rd_en(grant_any[p]),
-        .rd_addr({order_head[grant_req[p]].slot, rd_beat_q[grant_req[p]]}),
+        .rd_addr({order_head[grant_req[p]].region, rd_beat_q[grant_req[p]]}),
         .rd_data(buf_err[p])
     );
 
     assign free_valid[p] = grant_any[p] && head_final[grant_req[p]];
-    assign free_slot_idx[p] = order_head[grant_req[p]].slot;
+    assign free_region_idx[p] = order_head[grant_req[p]].region;
 
+    // burst slots, one per ID
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         slot_busy_q[p] <= '0;
-        slot_done_q[p] <= '0;
-        slot_err_q[p]  <= '0;
         for (int s = 0; s < META_SLOTS; s++) begin
-          slot_count_q[p][s] <= '0;
+          slot_region_q[p][s] <= '0;
+          slot_count_q[p][s]  <= '0;
         end
       end else begin
         for (int s = 0; s < META_SLOTS; s++) begin
           if (arq_push[p] && go_slot == META_SLOT_W'(s)) begin
-            slot_busy_q[p][s]  <= 1'b1;
-            slot_done_q[p][s]  <= 1'b0;
-            slot_err_q[p][s]   <= 1'b0;
-            slot_count_q[p][s] <= '0;
-          end else begin
-            if (free_valid[p] && free_slot_idx[p] == META_SLOT_W'(s)) begin
+            slot_busy_q[p][s]   <= 1'b1;
+            slot_region_q[p][s] <= go_region;
+            slot_count_q[p][s]  <= '0;
+          end else if (beat_valid[p] && beat_slot[p] == META_SLOT_W'(s)) begin
+            slot_count_q[p][s] <= slot_count_q[p][s] + 1'b1;
+            if (beat[p].last) begin
               slot_busy_q[p][s] <= 1'b0;
             end
-            if (beat_valid[p] && beat_slot[p] == META_SLOT_W'(s)) begin
-              slot_count_q[p][s] <= slot_count_q[p][s] + 1'b1;
+          end
+        end
+      end
+    end
+
+    // response regions
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        region_busy_q[p] <= '0;
+        region_done_q[p] <= '0;
+        region_err_q[p]  <= '0;
+      end else begin
+        for (int g = 0; g < META_REGIONS; g++) begin
+          if (arq_push[p] && go_region == META_REGION_W'(g)) begin
+            region_busy_q[p][g] <= 1'b1;
+            region_done_q[p][g] <= 1'b0;
+            region_err_q[p][g]  <= 1'b0;
+          end else begin
+            if (free_valid[p] && free_region_idx[p] == META_REGION_W'(g)) begin
+              region_busy_q[p][g] <= 1'b0;
+            end
+            if (beat_valid[p] && beat_region[p] == META_REGION_W'(g)) begin
               if (beat[p].err) begin
-                slot_err_q[p][s] <= 1'b1;
+                region_err_q[p][g] <= 1'b1;
               end
               if (beat[p].last) begin
-                slot_done_q[p][s] <= 1'b1;
+                region_done_q[p][g] <= 1'b1;
               end
             end
           end
@@ -399,7 +440,7 @@ module bza_meta_hub
 
   // response order and read-out per requester
   assign order_in.port = go_port;
-  assign order_in.slot = go_slot;
+  assign order_in.region = go_region;
   assign order_in.beats_m1 = piece_m1[sel];
   assign order_in.last = !split[sel];
 
@@ -425,7 +466,7 @@ module bza_meta_hub
     assign rsp_count[r] = rsp_full[r] ? RSP_COUNT_W'(2) : RSP_COUNT_W'(!rsp_empty[r]);
 
     // the response queue takes a beat only if it has room after this cycle's pop
-    assign want[r] = !order_empty[r] && slot_done_q[order_head[r].port][order_head[r].slot]
+    assign want[r] = !order_empty[r] && region_done_q[order_head[r].port][order_head[r].region]
         && ((RSP_COUNT_W + 1)'(rsp_count[r]) + (RSP_COUNT_W + 1)'(inflight_q[r])
             < (RSP_COUNT_W + 1)'(RSP_QUEUE_DEPTH) + (RSP_COUNT_W + 1)'(rsp_pop[r]));
 
@@ -467,7 +508,7 @@ module bza_meta_hub
 
       always_ff @(posedge clk) begin
         if (granted[r]) begin
-          inflight_err_q <= slot_err_q[order_head[r].port][order_head[r].slot];
+          inflight_err_q <= region_err_q[order_head[r].port][order_head[r].region];
         end
       end
 

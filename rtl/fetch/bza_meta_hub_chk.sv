@@ -22,15 +22,27 @@ module bza_meta_hub_chk
     input logic [NUM_PORTS-1:0] beat_valid,
     input logic [META_SLOT_W-1:0] beat_slot[NUM_PORTS],
     input logic [NUM_PORTS-1:0] arq_push,
+    input logic [BEAT_IDX_W-1:0] issue_beats_m1,
     input logic [META_SLOT_W-1:0] go_slot,
+    input logic [META_REGION_W-1:0] go_region,
     input logic [META_SLOTS-1:0] slot_busy_q[NUM_PORTS],
-    input logic [META_SLOTS-1:0] slot_done_q[NUM_PORTS],
+    input logic [META_REGION_W-1:0] slot_region_q[NUM_PORTS][META_SLOTS],
+    input logic [BEAT_IDX_W-1:0] slot_count_q[NUM_PORTS][META_SLOTS],
+    input logic [META_REGIONS-1:0] region_busy_q[NUM_PORTS],
+    input logic [META_REGIONS-1:0] region_done_q[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] free_valid,
+    input logic [META_REGION_W-1:0] free_region_idx[NUM_PORTS],
+    input logic [NUM_META_REQ-1:0] order_push,
+    input logic [NUM_META_REQ-1:0] drop_beat,
+    input logic [PORT_W-1:0] go_port,
+    input logic order_last,
     input r_beat_t beat[NUM_PORTS],
     input logic [NUM_PORTS-1:0] comb_ar_valid,
     input logic [NUM_PORTS-1:0] comb_ar_ready,
     input ar_req_t comb_ar[NUM_PORTS],
     input logic [NUM_PORTS-1:0] comb_burst_end,
     input logic [NUM_PORTS-1:0] arq_empty,
+    input logic [NUM_PORTS-1:0] arq_pop,
     input logic [NUM_PORTS-1:0] meta_taken,
     input logic [NUM_PORTS-1:0] pick_comb,
     input logic [$clog2(META_SLOTS+1)-1:0] meta_count_q[NUM_PORTS]
@@ -85,6 +97,106 @@ module bza_meta_hub_chk
     else $error("metadata response %0d changed before ready", r);
   end
 
+  // Answers in request order. Every piece issued and every dropped beat is queued for its
+  // requester, and each returned beat is kept with the piece that its port and ID carried.
+  // A piece's record is reused once the piece has been read, which bounds the records by the
+  // order queues.
+  localparam int unsigned PIECES = 128;
+  localparam int unsigned PIECE_W = $clog2(PIECES);
+
+  typedef struct packed {
+    logic                  err;
+    logic [AXI_DATA_W-1:0] data;
+  } kept_beat_t;
+
+  logic [PIECE_W-1:0] spare[$];
+  logic [PIECE_W:0] owed[NUM_META_REQ][$];
+  logic [PIECE_W-1:0] slot_piece[NUM_PORTS][META_SLOTS];
+  kept_beat_t kept[PIECES][$];
+  logic kept_err[PIECES];
+  logic [BEAT_IDX_W-1:0] piece_beats_m1[PIECES];
+  logic piece_last[PIECES];
+  logic [BEAT_IDX_W-1:0] piece_read[PIECES];
+
+  // the queues are model state, updated in the order of the cycle's events
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spare.delete();
+      for (int i = 0; i < PIECES; i++) begin
+        spare.push_back(PIECE_W'(i));
+      end
+      for (int r = 0; r < NUM_META_REQ; r++) begin
+        owed[r].delete();
+      end
+    end else begin
+      for (int r = 0; r < NUM_META_REQ; r++) begin
+        if (rsp_valid[r] && rsp_ready[r]) begin
+          if (owed[r].size() == 0) begin
+            $error("metadata requester %0d answered with nothing owed", r);
+          end else if (owed[r][0][PIECE_W]) begin
+            void'(owed[r].pop_front());
+            if (!rsp_err[r]) begin
+              $error("dropped beat of metadata requester %0d without an error", r);
+            end
+          end else begin
+            logic [PIECE_W-1:0] piece;
+            kept_beat_t kept_beat;
+            piece = owed[r][0][PIECE_W-1:0];
+            if (kept[piece].size() == 0) begin
+              $error("metadata requester %0d answered before its beat returned", r);
+            end else begin
+              kept_beat = kept[piece].pop_front();
+              if (rsp_data[r] != kept_beat.data) begin
+                $error("metadata requester %0d answered out of request order", r);
+              end
+              if (rsp_err[r] != (r == META_REQ_DESC ? kept_beat.err : kept_err[piece])) begin
+                $error("metadata requester %0d answered with the wrong error", r);
+              end
+              if (rsp_last[r] != (piece_last[piece] && piece_read[piece] == piece_beats_m1[piece])) begin
+                $error("metadata requester %0d answered with the wrong last flag", r);
+              end
+            end
+            if (piece_read[piece] == piece_beats_m1[piece]) begin
+              void'(owed[r].pop_front());
+              spare.push_back(piece);
+            end
+            piece_read[piece]++;
+          end
+        end
+      end
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (beat_valid[p]) begin
+          logic [PIECE_W-1:0] piece;
+          piece = slot_piece[p][beat_slot[p]];
+          kept[piece].push_back('{err: beat[p].err, data: beat[p].data});
+          kept_err[piece] = kept_err[piece] || beat[p].err;
+        end
+      end
+
+      for (int r = 0; r < NUM_META_REQ; r++) begin
+        if (drop_beat[r]) begin
+          owed[r].push_back({1'b1, PIECE_W'(0)});
+        end
+        if (order_push[r] && spare.size() == 0) begin
+          $error("more than %0d metadata pieces issued and unread", PIECES);
+        end else if (order_push[r]) begin
+          logic [PIECE_W-1:0] piece;
+          piece = spare.pop_front();
+          owed[r].push_back({1'b0, piece});
+          slot_piece[go_port][go_slot] = piece;
+          kept[piece].delete();
+          kept_err[piece] = 1'b0;
+          piece_beats_m1[piece] = issue_beats_m1;
+          piece_last[piece] = order_last;
+          piece_read[piece] = '0;
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   // requesters whose reads stop with their job
   localparam logic [NUM_META_REQ-1:0] KILL_DROP = NUM_META_REQ'((1 << META_REQ_TABLE)
       | (1 << META_REQ_SCALE) | (1 << META_REQ_QUERY));
@@ -98,24 +210,53 @@ module bza_meta_hub_chk
       go && held_q[sel] && KILL_DROP[sel] |-> !job_kill[go_job])
   else $error("metadata request %0d of killed job %0d issued", sel, go_job);
 
-  // response space is reserved before issue and beats land in it
+  // An ID and a region are taken at issue. Every beat lands in the region of its ID within
+  // the burst's length, so the R channel never waits for the hub.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [META_SLOT_W-1:0] slot;
-    logic [ META_SLOTS-1:0] busy;
-    logic [ META_SLOTS-1:0] done;
+    logic [META_SLOTS-1:0] busy;
+    logic [META_REGION_W-1:0] region;
+    logic [META_REGIONS-1:0] region_busy;
+    logic [META_REGIONS-1:0] region_done;
+    logic [BEAT_IDX_W-1:0] burst_beats_m1_q[META_SLOTS];
+    logic [META_REGION_W-1:0] free_region;
 
     assign slot = beat_slot[p];
     assign busy = slot_busy_q[p];
-    assign done = slot_done_q[p];
+    assign region = slot_region_q[p][slot];
+    assign region_busy = region_busy_q[p];
+    assign region_done = region_done_q[p];
+    assign free_region = free_region_idx[p];
+
+    always_ff @(posedge clk) begin
+      if (arq_push[p]) begin
+        burst_beats_m1_q[go_slot] <= issue_beats_m1;
+      end
+    end
 
     a_slot_free :
     assert property (@(posedge clk) disable iff (!rst_n) arq_push[p] |-> !busy[go_slot])
     else $error("metadata slot allocated twice on port %0d", p);
 
+    a_region_free :
+    assert property (@(posedge clk) disable iff (!rst_n) arq_push[p] |-> !region_busy[go_region])
+    else $error("metadata region allocated twice on port %0d", p);
+
     a_beat_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
-        beat_valid[p] |-> busy[slot] && !done[slot])
-    else $error("metadata beat without a reserved slot on port %0d", p);
+        beat_valid[p] |-> busy[slot] && region_busy[region] && !region_done[region])
+    else $error("metadata beat without a reserved slot and region on port %0d", p);
+
+    a_beat_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[p] |-> slot_count_q[p][slot] <= burst_beats_m1_q[slot]
+        && beat[p].last == (slot_count_q[p][slot] == burst_beats_m1_q[slot]))
+    else $error("metadata beat outside its burst on port %0d", p);
+
+    a_region_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_valid[p] |-> region_busy[free_region] && region_done[free_region])
+    else $error("metadata region freed before its burst ended on port %0d", p);
 
     // metadata share of the port, hub and combiner together
     logic [$clog2(META_SLOTS+1)-1:0] count;
@@ -156,6 +297,25 @@ module bza_meta_hub_chk
         META_SLOTS + 1
     ))'(META_SLOTS))
     else $error("more than %0d metadata bursts on port %0d", META_SLOTS, p);
+
+    // hub and combiner bursts on the port, counted apart from the hub's own count
+    logic [3:0] hub_outstanding_q;
+    logic [3:0] bursts;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hub_outstanding_q <= '0;
+      end else begin
+        hub_outstanding_q <= hub_outstanding_q + 4'(arq_pop[p]) - 4'(beat_valid[p] && beat[p].last);
+      end
+    end
+
+    assign bursts = hub_outstanding_q + 4'(comb_outstanding_q);
+
+    a_meta_ids :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bursts <= 4'(META_SLOTS) && bursts == 4'(count))
+    else $error("port %0d has %0d hub and combiner bursts outstanding", p, bursts);
 
     a_meta_end :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -211,15 +371,27 @@ bind bza_meta_hub bza_meta_hub_chk u_chk (
     .beat_valid(beat_valid),
     .beat_slot(beat_slot),
     .arq_push(arq_push),
+    .issue_beats_m1(arq_in.len[BEAT_IDX_W-1:0]),
     .go_slot(go_slot),
+    .go_region(go_region),
     .slot_busy_q(slot_busy_q),
-    .slot_done_q(slot_done_q),
+    .slot_region_q(slot_region_q),
+    .slot_count_q(slot_count_q),
+    .region_busy_q(region_busy_q),
+    .region_done_q(region_done_q),
+    .free_valid(free_valid),
+    .free_region_idx(free_region_idx),
+    .order_push(order_push),
+    .drop_beat(drop_beat),
+    .go_port(go_port),
+    .order_last(order_in.last),
     .beat(beat),
     .comb_ar_valid(comb_ar_valid),
     .comb_ar_ready(comb_ar_ready),
     .comb_ar(comb_ar),
     .comb_burst_end(comb_burst_end),
     .arq_empty(arq_empty),
+    .arq_pop(arq_pop),
     .meta_taken(meta_taken),
     .pick_comb(pick_comb),
     .meta_count_q(meta_count_q)

@@ -28,6 +28,7 @@ module tb_fetch;
   localparam longint unsigned SEED_SCALE_FAULT = 64'h0000_5EED_0000_0012;
   localparam longint unsigned SEED_SLOT_REUSE = 64'h0000_5EED_0000_0013;
   localparam longint unsigned SEED_META_KILL = 64'h0000_5EED_0000_0014;
+  localparam longint unsigned SEED_SLOW_READERS = 64'h0000_5EED_0000_0015;
   localparam logic [ADDR_W-1:0] BYPASS_BASE = 64'h0000_0030_0000_0000;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -216,6 +217,8 @@ module tb_fetch;
   int unsigned meta_issued[NUM_META_REQ];
   int unsigned meta_answered[NUM_META_REQ];
   int unsigned meta_dropped[NUM_META_REQ];
+  logic [NUM_META_REQ-1:0] meta_stop;
+  bit meta_spread_check;
 
   // the job queue and the append path have their reads issued for a killed job
   localparam logic [NUM_META_REQ-1:0] META_KILL_KEEP = NUM_META_REQ'((1 << META_REQ_DESC)
@@ -246,6 +249,7 @@ module tb_fetch;
         .seed(meta_seed),
         .epoch(mem_epoch),
         .kill(job_kill[r] && !META_KILL_KEEP[r]),
+        .stop(meta_stop[r]),
         .issued(meta_issued[r]),
         .answered(meta_answered[r]),
         .dropped(meta_dropped[r])
@@ -921,6 +925,8 @@ module tb_fetch;
     hold_rng = new(seed, 7);
     scale_rng = new(seed, 8);
     meta_hold_mask = '0;
+    meta_stop = '0;
+    meta_spread_check = 1'b1;
     kv_range_hold = 1'b0;
     meta_held_cycles = 0;
     kv_held_cycles = 0;
@@ -979,6 +985,7 @@ module tb_fetch;
         $sformatf("%s: reorder slots still held", name));
     for (int p = 0; p < NUM_PORTS; p++) begin
       check(u_dut.u_hub.slot_busy_q[p] == '0, $sformatf("%s: metadata slot still held", name));
+      check(u_dut.u_hub.region_busy_q[p] == '0, $sformatf("%s: metadata region still held", name));
       check(comb_open[p] == 0 && u_dut.u_hub.meta_count_q[p] == '0, $sformatf(
             "%s: combiner or metadata burst still outstanding on port %0d", name, p));
     end
@@ -991,7 +998,7 @@ module tb_fetch;
       check(plans[i].ended, $sformatf("%s: partition %0d never ended", name, plans[i].uid));
     end
     // every requester's bursts are spread over the ports
-    if (meta_target >= 20) begin
+    if (meta_target >= 20 && meta_spread_check) begin
       for (int r = 0; r < NUM_META_REQ; r++) begin
         int unsigned total;
         total = 0;
@@ -1199,6 +1206,58 @@ module tb_fetch;
     finish_scenario("meta kill");
   endtask
 
+  // The job queue and the query loader stop taking answers. Their answers wait in response
+  // regions, each requester up to its order queue, and hold no ID, so the other requesters
+  // finish on every port.
+  localparam int unsigned HELD_REGIONS = bza_fetch_pkg::META_DESC_ORDER_DEPTH
+      + bza_fetch_pkg::META_ORDER_DEPTH;
+
+  task automatic run_slow_readers();
+    int unsigned regions;
+    int unsigned answered;
+    longint unsigned start;
+    configure(SEED_SLOW_READERS);
+    mem_lat_min = 20;
+    mem_lat_max = 120;
+    mem_stall_pct = 10;
+    mem_interleave = 1'b1;
+    meta_target = 60;
+    meta_valid_pct = 100;
+    meta_stop = NUM_META_REQ'((1 << META_REQ_DESC) | (1 << META_REQ_QUERY));
+    // the unread answers fill the regions of some ports more than others, and the hub sends
+    // the pieces of the other requesters past them, so their spread is not checked here
+    meta_spread_check = 1'b0;
+    add_random_parts(20, 100, 0, 0, 0);
+    start = cycle;
+    while (!(meta_answered[META_REQ_TABLE] == meta_target
+        && meta_answered[META_REQ_SCALE] == meta_target
+        && meta_answered[META_REQ_SOURCE] == meta_target
+        && meta_answered[META_REQ_APPEND_SCALE] == meta_target)
+        && cycle - start < 64'(WATCHDOG_CYCLES)) begin
+      @(negedge clk);
+    end
+    check(cycle - start < 64'(WATCHDOG_CYCLES), "slow readers: other requesters stalled");
+    repeat (400) @(negedge clk);
+    regions  = 0;
+    answered = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      regions += $countones(u_dut.u_hub.region_busy_q[p]);
+      answered += $countones(u_dut.u_hub.region_busy_q[p] & u_dut.u_hub.region_done_q[p]);
+      check(u_dut.u_hub.slot_busy_q[p] == '0, $sformatf(
+            "slow readers: unread answers hold IDs of port %0d", p));
+    end
+    check(regions == HELD_REGIONS && answered == regions, $sformatf(
+          "slow readers: %0d regions held, %0d answered, expected %0d",
+          regions,
+          answered,
+          HELD_REGIONS
+          ));
+    check(meta_answered[META_REQ_DESC] == 0 && meta_answered[META_REQ_QUERY] == 0,
+          "slow readers: a stopped requester was answered");
+    meta_stop = '0;
+    finish_scenario("slow readers");
+  endtask
+
   // A KV burst held by the tracker waits in the issue's holding slot. Metadata reads on every
   // port go on meanwhile, and the burst goes out once the range is free.
   task automatic run_kv_hold();
@@ -1402,6 +1461,7 @@ module tb_fetch;
     run_queued_poison();
     run_hold();
     run_meta_kill();
+    run_slow_readers();
     run_kv_hold();
     run_tracker();
     run_bypass();

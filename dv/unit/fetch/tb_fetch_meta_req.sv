@@ -17,6 +17,7 @@ module tb_fetch_meta_req
     input longint unsigned seed,
     input int unsigned epoch,
     input logic kill,
+    input logic stop,
     output int unsigned issued,
     output int unsigned answered,
     output int unsigned dropped
@@ -149,7 +150,7 @@ module tb_fetch_meta_req
       if ((!req_valid_q || rd.req_ready) && issued < target && rng.pct(valid_pct)) begin
         draw_request();
       end
-      rsp_ready_q <= rng.pct(ready_pct);
+      rsp_ready_q <= rng.pct(ready_pct) && !stop;
     end
   end
 
