@@ -1100,7 +1100,7 @@ applies is reported.
    * - 1
      - no slot
      - every reorder slot of the port, or of the pair that the block needs, is
-       taken
+       taken, and the block queue has room
    * - 2
      - meta limit
      - a KV burst waits while the port has ``PORT_OUTSTANDING`` bursts outstanding,
@@ -1125,9 +1125,15 @@ applies is reported.
      - no grant
      - the walker holds partitions, and its next record belongs to one that has
        not been granted
+   * - 9
+     - queue full
+     - the block queue of the KV burst issue (``BLOCK_QUEUE_DEPTH`` entries) is
+       full
 
 When the walker has no record on ``blocks``, state 6 is tested first, then state
-8, then states 4 and 3.
+8, then states 4 and 3. When the issue cannot take the walker's record, state 5 is
+tested first, then state 4, then state 9, and state 1 is reported otherwise. Runs
+made before state 9 was added count its cycles in state 1.
 
 State 5 is split by a second report, ``bza_fetch_credit(kind)``, made once per
 cycle. It says whether the merge head lacks a query credit or, with its query
@@ -1644,6 +1650,233 @@ the new query loader.
    * - read rate, tokens per cycle
      - 0.347
      - 0.490
+
+Metadata IDs freed at the last beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hub now frees a burst's ID at its last beat and keeps the answer in a response
+region until the requester reads it (see Burst slots and response regions). The
+change was measured with the tests of ``make perf`` below, each run alone on the
+ROWS=8 build with its fixed seed. The figures before the change are runs of the RTL
+that it was made on, which already reads Q in whole bursts and issues a reorder
+slot's next burst only when the slot is idle, so they differ from the tables above.
+
+.. list-table:: Read rate and idle R-channel cycles of all ports by fetch state, ROWS=8 build
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Figure
+     - ``perf_short_jobs_n1``, before
+     - after
+     - ``perf_short_jobs_n1_whole``, before
+     - after
+     - ``perf_decode_batch_n1``, before
+     - after
+   * - read rate, tokens per cycle
+     - 0.703
+     - 0.710
+     - 0.662
+     - 0.752
+     - 0.772
+     - 0.773
+   * - cycles
+     - 46,274
+     - 45,803
+     - 49,079
+     - 43,211
+     - 1,437,571
+     - 1,434,525
+   * - idle cycles
+     - 25,760
+     - 23,855
+     - 36,790
+     - 13,318
+     - 679,364
+     - 667,546
+   * - idle, 0 issuing
+     - 4,588
+     - 4,528
+     - 6,819
+     - 2,012
+     - 85,804
+     - 84,397
+   * - idle, 1 no slot
+     - 16,496
+     - 15,487
+     - 19,805
+     - 7,044
+     - 580,143
+     - 571,191
+   * - idle, 2 meta limit
+     - 724
+     - 930
+     - 433
+     - 1,481
+     - 6,386
+     - 5,378
+   * - idle, 3 no block
+     - 302
+     - 300
+     - 324
+     - 328
+     - 328
+     - 326
+   * - idle, 4 scale wait
+     - 1,095
+     - 0
+     - 6,926
+     - 88
+     - 139
+     - 0
+   * - idle, 5 credit
+     - 289
+     - 0
+     - 0
+     - 54
+     - 362
+     - 105
+   * - idle, 6 no partition
+     - 2,258
+     - 2,602
+     - 2,475
+     - 2,238
+     - 6,194
+     - 6,141
+   * - idle, 8 no grant
+     - 8
+     - 8
+     - 8
+     - 73
+     - 8
+     - 8
+   * - append slot lifetime, cycles
+     - 708.8
+     - 700.4
+     - 753.0
+     - 664.1
+     - 34,837.1
+     - 34,755.9
+   * - cycles the scheduler held a partition for an append slot
+     - 1.1%
+     - 0.1%
+     - 2.6%
+     - 48.8%
+     - 0
+     - 0
+
+State 7 (tracker) had no idle cycle in any of the six runs. The walker monitor of
+``dv/sva/bza_fetch_account.sv`` now reports the hub's IDs and regions apart. Before
+the change an ID was held until its answer was read, so its figures for IDs include
+the answers that waited.
+
+.. list-table:: Hub and walker figures, ROWS=8 build
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Figure
+     - ``perf_short_jobs_n1``, before
+     - after
+     - ``perf_short_jobs_n1_whole``, before
+     - after
+     - ``perf_decode_batch_n1``, before
+     - after
+   * - cycles with all 16 metadata IDs busy
+     - 85.1%
+     - 4.2%
+     - 88.9%
+     - 66.5%
+     - 3.3%
+     - 0.0%
+   * - IDs busy, mean
+     - (not reported)
+     - 10.90
+     - (not reported)
+     - 14.79
+     - (not reported)
+     - 6.41
+   * - answers waiting for their requester's order, mean
+     - 4.89
+     - 4.78
+     - 4.83
+     - 5.18
+     - 3.91
+     - 3.89
+   * - regions busy, mean, and cycles with all 32 busy
+     - (no regions)
+     - 15.68, 0.0%
+     - (no regions)
+     - 19.97, 0.0%
+     - (no regions)
+     - 10.30, 0.0%
+   * - port cycles out of regions with an ID free
+     - (no regions)
+     - 0.05%
+     - (no regions)
+     - 1.02%
+     - (no regions)
+     - 0.00%
+   * - cycles in which the next scale-pair read waits for a port
+     - 83.1%
+     - 1.9%
+     - 86.4%
+     - 59.2%
+     - 1.8%
+     - 0.0%
+   * - scale-pair read, cycles from its request to its answer
+     - 197.3
+     - 156.3
+     - 218.7
+     - 235.7
+     - 147.9
+     - 146.9
+   * - grants whose first entry had its scale pair, was waiting for it, was not
+       yet translated
+     - 8, 244, 4
+     - 250, 2, 4
+     - 0, 252, 4
+     - 227, 25, 4
+     - 0, 0, 304
+     - 0, 0, 304
+   * - first record of a partition, cycles after its grant
+     - 242.2
+     - 240.5
+     - 248.1
+     - 134.1
+     - 13,791.9
+     - 13,766.1
+   * - cycles with the pending buffer full
+     - 91.6%
+     - 91.6%
+     - 91.7%
+     - 68.6%
+     - 95.0%
+     - 95.0%
+
+Answers that wait for their requester's order no longer hold IDs. About five of
+them are in the regions at a time, as they were in the slots before, and a port ran
+out of regions while it had a free ID in at most 1.02% of its cycles. The 32 regions
+were never all busy. Eight regions per port are therefore enough for these runs.
+
+With whole bursts the rate rises from 0.662 to 0.752, above the 0.75 target for
+this seed. Nearly every grant now finds its first scale pair read, and the first
+record of a partition leaves 134 cycles after its grant instead of 248. The IDs are
+now busy with bursts in flight, 14.8 of 16 on average, so the specification's 4
+metadata bursts per port limit the metadata reads in this run, and KV bursts wait
+for a port's 8 outstanding bursts more often (state 2). The append slots bind next.
+Each lives 664 cycles, which bounds the rate at 4 x 128 / 664 = 0.771, and the
+scheduler holds a first partition for a free append slot in 48.8% of the cycles.
+
+With interleaved returns the scale-wait cycles are gone and 250 of the 256 grants
+find their first scale pair read, but the rate rises only from 0.703 to 0.710.
+Two thirds of the idle cycles are still in state 1, as before the change. The
+pending buffer is full in 91.6% of the cycles with records of granted partitions
+that wait for reorder slots, so the first record still leaves 240 cycles after its
+grant. A reorder slot leaves its ring only once its burst is complete, in ring
+order. With interleaved returns the bursts of a port share its R channel beat by
+beat, so each burst completes several transfer times after its first beat, and the
+slots are held longer than whole bursts hold them. The decode batch did not wait for
+the hub before the change (all IDs busy in 3.3% of its cycles) and reads at the same
+rate after it.
 
 Timing
 ~~~~~~

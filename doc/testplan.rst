@@ -310,7 +310,12 @@ that the testbench computes in ``real`` arithmetic, and every entry must present
 its rows and end once. The testbench prints the read rate of the 120-partition job.
 The fetch testbench drives the combiner's address path on every port beside the
 hub's requesters in its random traffic scenario and checks the data of every
-combiner beat.
+combiner beat. In its slow-readers scenario the job queue and the query loader stop
+taking answers while the other requesters read 60 requests each. The other
+requesters must finish, and 400 cycles later every metadata ID of every port must
+be free while exactly 20 response regions (4 of the job queue and 16 of the query
+loader) hold answered data. The spread of bursts over the ports is not checked in
+that scenario, because the held regions are not spread evenly.
 
 Soak runs
 ---------

@@ -11,6 +11,7 @@ module bza_fetch_account
     input logic block_valid,
     input logic block_pass,
     input logic block_wait,
+    input logic block_full,
     input logic track_held,
     input logic merge_credit,
     input logic merge_query,
@@ -30,6 +31,7 @@ module bza_fetch_account
   localparam int STATE_EMPTY = 6;
   localparam int STATE_HELD = 7;
   localparam int STATE_GRANT = 8;
+  localparam int STATE_QUEUE = 9;
 
   // credit waits of the merge head, a second count beside STATE_CREDIT
   localparam int CREDIT_NONE = 0;
@@ -61,7 +63,8 @@ module bza_fetch_account
       return STATE_OK;
     end
     if (block_wait || !can_alloc[p]) begin
-      return merge_credit ? STATE_CREDIT : merge_scale ? STATE_SCALE : STATE_SLOTS;
+      return merge_credit ? STATE_CREDIT : merge_scale ? STATE_SCALE
+          : block_full ? STATE_QUEUE : STATE_SLOTS;
     end
     return STATE_OK;
   endfunction
@@ -95,6 +98,7 @@ bind bza_fetch bza_fetch_account u_account (
     .block_valid(blocks.valid),
     .block_pass(u_issue.skip || u_issue.v_wait_q),
     .block_wait(u_issue.blk_full || !u_issue.room),
+    .block_full(u_issue.blk_full),
     .track_held(u_issue.track_valid && u_issue.track_hold),
     .merge_credit(u_merge.blk_valid && !u_merge.dead && u_merge.present
                   && !(u_merge.query_ok && (!u_merge.part_final || u_merge.drain_ok))),

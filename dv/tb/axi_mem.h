@@ -142,7 +142,7 @@ enum RUse { kUseKv, kUseMetadata, kUseStalled, kUseHeld, kUseIdle, kRUses };
 
 // reasons that the fetch monitor gives for a port's KV burst issue, and a last
 // column for idle cycles in which it gave none
-constexpr int kFetchStates = 9;
+constexpr int kFetchStates = 10;
 
 struct PortStats {
   uint64_t bursts = 0;

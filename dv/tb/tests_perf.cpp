@@ -37,7 +37,7 @@ void report_account(const Bench &bench) {
   static const char *const kUses[kRUses] = {"KV beat", "meta beat", "stalled", "held", "idle"};
   static const char *const kStates[kFetchStates + 1] = {"issuing", "no slot", "meta limit", "no block", "scale wait",
                                                         "credit", "no part", "tracker", "no grant",
-                                                        "no report"};
+                                                        "queue full", "no report"};
   PortStats total;
   for (int p = 0; p < kReadPorts; p++) {
     const PortStats &stats = bench.axi.stats(p);
