@@ -404,7 +404,7 @@ How far ahead the walker reads is bounded three ways: by the released partitions
 pending buffer. The pending buffer holds the entries of the granted partitions
 whose records the KV burst issue has not yet taken, or whose pairs have not yet
 been sent, and the entries of the partitions behind them. The burst issue takes a
-record only when its block queue (``BLOCK_QUEUE_DEPTH``, 16 blocks) has room and a
+record only when its block queue (``BLOCK_QUEUE_DEPTH``, 32 entries) has room and a
 reorder slot is free on a port pair, so the room left for reading ahead is
 ``PEND_DEPTH`` less the granted entries that wait for a reorder slot. A 128-token
 partition of a job with n = 1 takes nine entries. When three such partitions are
@@ -1868,24 +1868,171 @@ scheduler holds a first partition for a free append slot in 48.8% of the cycles.
 
 With interleaved returns the scale-wait cycles are gone and 250 of the 256 grants
 find their first scale pair read, but the rate rises only from 0.703 to 0.710.
-Two thirds of the idle cycles are still in state 1, as before the change. The
-pending buffer is full in 91.6% of the cycles with records of granted partitions
-that wait for reorder slots, so the first record still leaves 240 cycles after its
-grant. A reorder slot leaves its ring only once its burst is complete, in ring
-order. With interleaved returns the bursts of a port share its R channel beat by
-beat, so each burst completes several transfer times after its first beat, and the
-slots are held longer than whole bursts hold them. The decode batch did not wait for
+Two thirds of the idle cycles are still in state 1, as before the change, and most
+of them turned out to wait for the block queue (see Block queue). The pending buffer
+is full in 91.6% of the cycles with records of granted partitions that wait for the
+KV burst issue, so the first record still leaves 240 cycles after its grant. A
+block keeps its reorder slots and its queue entry until its final token has been
+sent, in order. With interleaved returns the bursts of a port share its R channel
+beat by beat, so each burst completes several transfer times after its first beat,
+and blocks are held longer than with whole bursts. The decode batch did not wait for
 the hub before the change (all IDs busy in 3.3% of its cycles) and reads at the same
 rate after it.
+
+Block queue
+~~~~~~~~~~~
+
+State 9 of the fetch account was added after the change above, to split the cycles
+of state 1 in which the block queue of the KV burst issue is full from those in
+which the reorder slots are taken. The queue then held 16 entries. A memory block
+holds its entry and a reorder slot on each port of its pair from its issue until its
+final token has been sent, but the bypass record of every append job, and the
+closing record of a killed or faulted partition, take an entry without a slot. In
+``perf_short_jobs_n1``, 13,883 of the 15,487 idle cycles of state 1 had the block
+queue full, so the queue and not the slots was the largest cause of idle cycles.
+``BLOCK_QUEUE_DEPTH`` is now ``NUM_PORTS`` x ``REORDER_SLOTS`` (32), one entry per
+reorder slot, and the token merge's queue of scale pairs, which the block queue
+bounds, has the same depth. The runs below used the same tests, seeds and build.
+
+.. list-table:: Block queue of 16 and of 32 entries, ROWS=8 build
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Figure
+     - ``perf_short_jobs_n1``, 16
+     - 32
+     - ``perf_short_jobs_n1_whole``, 16
+     - 32
+     - ``perf_decode_batch_n1``, 16
+     - 32
+   * - read rate, tokens per cycle
+     - 0.710
+     - 0.732
+     - 0.752
+     - 0.748
+     - 0.773
+     - 0.773
+   * - idle cycles
+     - 23,855
+     - 18,403
+     - 13,318
+     - 14,257
+     - 667,546
+     - 669,601
+   * - idle, 0 issuing
+     - 4,528
+     - 1,973
+     - 2,012
+     - 1,444
+     - 84,397
+     - 84,369
+   * - idle, 1 no slot
+     - 1,604
+     - 12,863
+     - 608
+     - 7,528
+     - 529,382
+     - 573,011
+   * - idle, 2 meta limit
+     - 930
+     - 1,125
+     - 1,481
+     - 1,783
+     - 5,378
+     - 5,310
+   * - idle, 3 no block
+     - 300
+     - 300
+     - 328
+     - 324
+     - 326
+     - 326
+   * - idle, 4 scale wait
+     - 0
+     - 0
+     - 88
+     - 91
+     - 0
+     - 0
+   * - idle, 5 credit
+     - 0
+     - 22
+     - 54
+     - 206
+     - 105
+     - 218
+   * - idle, 6 no partition
+     - 2,602
+     - 2,112
+     - 2,238
+     - 2,662
+     - 6,141
+     - 6,359
+   * - idle, 8 no grant
+     - 8
+     - 8
+     - 73
+     - 219
+     - 8
+     - 8
+   * - idle, 9 queue full
+     - 13,883
+     - 0
+     - 6,436
+     - 0
+     - 41,809
+     - 0
+   * - first record of a partition, cycles after its grant
+     - 240.5
+     - 211.1
+     - 134.1
+     - 143.7
+     - 13,766.1
+     - 13,772.4
+   * - append slot lifetime, cycles, and the bound 4 x 128 / lifetime
+     - 700.4, 0.731
+     - 680.3, 0.753
+     - 664.1, 0.771
+     - 666.6, 0.768
+     - (long jobs)
+     - (long jobs)
+   * - cycles the scheduler held a partition for an append slot
+     - 0.1%
+     - 0.5%
+     - 48.8%
+     - 37.4%
+     - 0
+     - 0
+   * - cycles with all 16 metadata IDs busy
+     - 4.2%
+     - 9.3%
+     - 66.5%
+     - 68.6%
+     - 0.0%
+     - 0.0%
+
+State 7 (tracker) had no idle cycle in any of these runs. The runs with 16 entries
+are the runs after the hub change above, repeated with state 9 in the account, and
+their rates and cycles are the same.
+
+With interleaved returns the rate rises from 0.710 to 0.732, and the idle cycles now
+wait for reorder slots (state 1), for which the queue used to fill first. The append
+slots live 680 cycles and bound the rate at 0.753, so they are the next limit after
+the reorder slots. With whole bursts the rate falls from 0.752 to 0.748. That run was
+already held by the append slots (bound 0.771, and the scheduler waited for a slot in
+48.8% of the cycles), and a deeper queue cannot raise it. The decode batch reads at
+the same rate (0.773), and the idle cycles in which its queue was full now wait for
+reorder slots.
 
 Timing
 ~~~~~~
 
 The fetch unit (``bza_fetch``, which has no row parameter) is synthesized and timed
 on its own by ``make synth-fetch``, at the slow corner before placement with a
-3.0 ns clock and IO delays of 20% of the period. The reorder banks and the hub's
-response buffers are 128 x 512 arrays, each built from eight fakeregfile tiles.
-Every other register of the unit is a flop.
+3.0 ns clock and IO delays of 20% of the period. The reorder banks are 128 x 512
+arrays of eight fakeregfile tiles, and the hub's response buffers 256 x 512 arrays
+of sixteen. Every other register of the unit is a flop. The figures below were
+taken with the hub's response regions and the block queue of 32 entries.
 
 .. list-table:: ``make synth-fetch``
    :header-rows: 1
@@ -1896,34 +2043,37 @@ Every other register of the unit is a flop.
      - Area (um\ :sup:`2`)
      - Macros
    * - read ports and top-level logic
-     - 8,043
-     - 1,385.5
+     - 7,995
+     - 1,380.8
      - 0
    * - reorder buffer (``u_reorder``), each of four
-     - 600
-     - 4,572.8
+     - 588
+     - 4,569.6
      - 16
    * - metadata hub (``u_hub``)
-     - 77,977
-     - 18,870.9
-     - 32
+     - 83,817
+     - 28,362.7
+     - 64
    * - KV burst issue (``u_issue``)
-     - 26,144
-     - 3,377.1
+     - 31,010
+     - 4,140.3
      - 0
    * - token merge (``u_merge``)
-     - 30,255
-     - 4,405.9
+     - 35,723
+     - 5,248.6
      - 0
    * - total
-     - 144,820
-     - 46,330.5
-     - 96
+     - 160,897
+     - 57,411.0
+     - 128
 
-The worst slack is +1.24 ns. The path starts at ``meta[0].rsp_ready`` and runs
+The worst slack is +0.74 ns. The path starts at ``meta[0].rsp_ready`` and runs
 through the hub's response-space test, the read grant of a response buffer and the
-release of its region to ``slot_busy_q``, 1.13 ns of logic after the input delay.
-No endpoint has negative slack.
+release of its region to ``region_busy_q``, 1.63 ns of logic after the input delay.
+An inverter with a fanout of 17 takes 0.53 ns of it, because no net is buffered
+before placement. No endpoint has negative slack. Before the hub kept response regions apart
+from its IDs and the block queue was deepened, the unit had 144,820 cells, 46,330.5
+um\ :sup:`2` and 96 macros, and the same path had +1.24 ns of slack.
 
 The tracker check ports, the bypass lookup and ``blocks.ready`` are combinational
 paths that leave the unit and return through the tracker, the append path or the
