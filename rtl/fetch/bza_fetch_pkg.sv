@@ -39,7 +39,9 @@ package bza_fetch_pkg;
   localparam int unsigned RSP_QUEUE_DEPTH = 2;
 
   // issue and merge
-  localparam int unsigned BLOCK_QUEUE_DEPTH = 16;
+  // A memory block takes a reorder slot on both ports of its pair, so one entry per slot
+  // leaves room for the bypass and closing records of the partitions beside those blocks.
+  localparam int unsigned BLOCK_QUEUE_DEPTH = NUM_PORTS * REORDER_SLOTS;
   localparam int unsigned PULL_QUEUE_DEPTH = 32;
   localparam int unsigned CREDIT_W = 4;
   localparam int unsigned OWED_W = TOKEN_IDX_W + 1;

@@ -230,6 +230,7 @@ module bza_meta_hub
     end
   end
 
+  // port choice rotates per requester so its bursts spread over every port
   always_comb begin
     for (int r = 0; r < NUM_META_REQ; r++) begin
       port_found[r] = 1'b0;
