@@ -70,9 +70,9 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 107 of 110 pass; `append_overlap_five_jobs`, `combine_read_rate` and `combine_beside_decode_short` fail as known issues | all | `make test` |
+| top-level tests, CI list | 126 of 127 pass; `append_overlap_five_jobs` fails as a known issue | all | `make test` |
 | top-level tests of faults, aborts, resets, written tail scales and shared prefixes for jobs queued behind full fetch slots, and of queued combines (15 tests, run one by one) | 12 pass; `combine_queue_full`, `combine_beside_decode_saturated_short` and `combine_read_rate_whole` fail as known issues | all | `make test` (part of its list) |
-| unit testbenches | 10 of 10 pass | all | `make unit` |
+| unit testbenches | `tb_walker` passes; `tb_fetch` fails its throughput floor (see Known issues); the other 8 were not rerun since the metadata hub change, and passed before it | all | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines), last run before the append slots were freed early | 29 lines decided, all passing; seed 16 on the ROWS=32 build failed in the run before that | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached; the tracker proofs rerun with 7 read checks | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
@@ -81,11 +81,11 @@ ring    | job queue   |<--end---|           |            | walker     |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
 | row maximum moving mid-page | 3435 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.829 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.773 tokens per cycle; 0.772 before the metadata hub freed IDs at the last beat, 0.773 after it with the block queue at 16 | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.829 tokens per cycle, on earlier RTL, not rerun | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
 | decode batch, n = 4, ROWS=32 build, before the append slots were freed early | 0.758 tokens per cycle; not rerun, and not run with whole-burst returns | 0.90 | `perf_decode_batch_n4`, `perf_decode_batch_n4_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.648 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.591 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.732 tokens per cycle; 0.703 before the metadata hub freed IDs at the last beat, 0.710 after it with the block queue at 16 | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle; 0.662 before the metadata hub freed IDs at the last beat, 0.752 after it with the block queue at 16 | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.346 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | the same with whole-burst returns | 0.328 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
@@ -128,7 +128,7 @@ them has a path with negative slack. The top has not been synthesized at 32 rows
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
 | write-back `bza_wb`, 32 rows | 785,546 | 96,917 | 0 | +1.45 ns | `make synth-wb` |
-| fetch `bza_fetch` | 144,820 | 46,331 | 96 | +1.24 ns | `make synth-fetch` |
+| fetch `bza_fetch` | 160,897 | 57,411 | 128 | +0.74 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 60,938 | 7,756 | 0 | +1.44 ns | `make synth-sched` |
 | walker `bza_walker` | 54,759 | 9,686 | 8 | +1.33 ns | `make synth-walk` |
@@ -136,7 +136,7 @@ them has a path with negative slack. The top has not been synthesized at 32 rows
 | write tracker `bza_tracker` | 94,536 | 10,336 | 0 | +1.37 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,747,746 + 2 PV and 2 score rows = 3,491,064 | 446,079 | 120 | +0.70 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,030,967 | 3,521,687 | 128 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,047,044 | 3,532,767 | 160 | | sum of the unit rows above |
 
 Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
 constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
@@ -264,19 +264,20 @@ before.
   (Combining partitions) does not allow, the same test ran without an R-channel hold
   and with the same outputs. `combine_beside_decode`
   (`make perf`) and `soak_random` seed 16 (`make soak`) have not been run with the new
-  combiner.
-- Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
-  cycle against 0.90 (0.829 with whole-burst returns). Almost every idle R-channel
-  cycle then has all 8 reorder slots of its port taken, by bursts in their memory
-  latency or by complete bursts that wait for in-order consumption, and the 0.90
-  target also equals the whole port supply that the R-channel stalls leave before any
-  metadata is read. Back-to-back 128-token jobs reach 0.648 against 0.75 (0.591 with
-  whole-burst returns). An append slot is now freed when the token merge takes the
-  job's last appended token, so a slot lives exactly as long as its partition stays in
-  the fetch path (about 770 cycles), and the four fetch slots set the same bound as
-  the four append slots did: four partitions of 128 tokens in 770 cycles is 0.665,
-  against the 683 cycles that 0.75 allows. The n = 4 runs were last measured before
-  this change (0.758 for the decode batch, 0.345 and 0.327 for the short jobs), and at
+  combiner. `numerics_positive` passed in both runs of the CI list made for the
+  metadata hub and block queue changes.
+- Sustained read rate misses both targets. The decode batch reaches 0.773 tokens per
+  cycle against 0.90 (0.829 with whole-burst returns, measured on earlier RTL and not
+  rerun). Most idle R-channel cycles (86%) then have all 8 reorder slots of their port
+  taken, by bursts in their memory latency or by complete bursts that wait for
+  in-order consumption, and the 0.90 target also equals the whole port supply that
+  the R-channel stalls leave before any metadata is read. Back-to-back 128-token jobs
+  reach 0.732 against 0.75, and 0.748 with whole-burst returns. Since the metadata hub
+  frees a burst's ID at its last beat and the block queue of the KV burst issue holds
+  32 entries, their idle cycles wait for reorder slots, and the four append slots,
+  each held about 670 to 680 cycles, bound the rate at 0.753 and 0.768 in the two
+  runs. The n = 4 runs were last measured before the append slots were freed early
+  (0.758 for the decode batch, 0.345 and 0.327 for the short jobs), and at
   n = 4 the Q and metadata reads of a 128-token job leave a ceiling of 0.67 under the
   memory model. The decode batch at n = 4 has not been run with whole-burst returns.
   `doc/microarchitecture.rst` (Performance) gives the account of each run. The perf
@@ -294,6 +295,14 @@ before.
   and `random_mix_split` found a channel held for the harness limit of 256 cycles.
   No bound on the hold is proved, and the present design passes these tests only with
   its present metadata load.
+- The throughput scenario of the fetch testbench fails its floor, so `make unit-fetch`
+  fails. Eight partitions of 2,048 tokens, with memory latencies of 50 to 167 cycles,
+  whole bursts and no R-channel stalls, must reach 0.95 tokens per cycle and reach
+  0.945. The scenario has no metadata reads, but it runs after the others without a
+  reset, and its rate depends on the state that they leave in the KV burst issue and
+  the reorder rings. Run first after reset it reads 0.945 on the RTL before the
+  metadata hub change as well, in the same cycle count, while the full sequence on
+  that RTL read 0.954. The floor was left as it is.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
@@ -335,9 +344,9 @@ before.
   boxed. The largest top synthesized is at 2 rows, flat (`make synth-top
   SYNTH_ROWS=2`, 95 minutes at 7.7 GB, and a timing report that needs more than
   11 GB) and with its rows boxed (`make synth-top-boxed`). The PV and score arrays
-  are timed at 32 rows only through row models, not flat. Both top builds, the fetch
-  unit and the write-back unit were run before the latest changes to their RTL and
-  have not been rerun. Only setup is checked before placement.
+  are timed at 32 rows only through row models, not flat. Both top builds and the
+  write-back unit were run before the latest changes to their RTL and have not been
+  rerun. Only setup is checked before placement.
 - The soak was last run before the append slots were freed early: 29 of the 80 lines
   of `soak.list` decided in that run, all passing, with seed 1 on ROWS=32 stopped by
   the wall-clock limit on the loaded machine. Seed 16 had not been decided.
