@@ -441,3 +441,52 @@ are the faults found, with the fixes in the chapter and the RTL.
        L - n - 1, lets reads made before a failure or abort stand, and names
        the 8-byte pair as the unit of a scale-pair read.
      - none (a wording of the specification)
+
+Reorder slot reuse was changed after top-level tests found a read port's R channel
+held for hundreds of cycles, and the new rule was then checked on paper against the
+specification and this chapter, working through the wait chains of the whole block.
+The rows below are the fault that the tests found and those that the paper check
+found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR40
+     - A reorder slot left the slot ring while the merge still read it, and its
+       next burst was issued at once, with its beats held on the R channel until
+       the old rows were read. With the background combine or 32-beat Q bursts
+       on the ports, the merge could need a scale pair, a Q beat or a combine
+       beat that was queued behind the held beat, and ``numerics_zero_mean``,
+       ``numerics_positive`` and ``random_mix_split`` found channels held for
+       256 cycles.
+     - high
+     - The next burst of a slot is issued only when the merge no longer reads the
+       slot and no V pull is owed on it, so ``rready`` never falls after reset.
+       ``a_r_ready`` in ``bza_rdport_chk`` and ``a_alloc_idle`` in
+       ``bza_reorder_chk`` assert both.
+     - ``numerics_zero_mean``, ``numerics_positive``, ``random_mix_split``, the
+       slot reuse case of ``tb_fetch``, and the ``rready`` check of every
+       top-level test
+   * - DR41
+     - A slot is now unavailable until its V pulls are done, 15 cycles more for a
+       K slot and about 37 for a V slot when the block waited in order. At the
+       decode batch's measured slot hold this costs 7 to 11% of the slot-bound
+       rate.
+     - medium
+     - None yet. The rate is measured with the new rule and the miss stays a
+       known issue.
+     - ``perf_decode_batch_n1``, ``perf_short_jobs_n1`` (``make perf``)
+   * - DR42
+     - A block discarded after its first token (abort, bad scale pair, read error
+       on the last beat of a burst) must stop reading its slots, or its slots
+       never become idle and the burst issue stops for every port.
+     - low
+     - A discarded block stops reading its slots when it is popped, like a block
+       whose last token is sent, and this is stated in the chapter.
+     - ``slot_reuse_faults``

@@ -1017,7 +1017,11 @@ leaves the slot ring as soon as its burst is complete and its block has sent its
 first token, while the merge and the V pulls still read it. The next burst of that
 slot is issued only when the merge no longer reads the slot and no V pull is owed
 on it (``idle`` from the reorder buffer), so its beats are written as they arrive
-and ``rready`` never falls. A beat held on the R channel would also hold the scale
+and ``rready`` never falls. A block that is discarded (kill, bad scale pair or read
+error) stops reading its slots when it is popped, exactly like a block whose last
+token is sent. A pair whose next slot is not idle counts as having no free slot, so
+the block goes to the other pair if that pair has room, and otherwise the issue
+waits. A beat held on the R channel would also hold the scale
 pairs, Q beats and combine reads behind it, which the merge may need before it can
 free the old rows.
 

@@ -204,7 +204,8 @@ module tb_qload #(
   endfunction
 
   function automatic logic [63:0] random_query_ptr(input logic [JOB_W-1:0] job);
-    return {20'h00051, job, 32'($urandom) & 32'hFFFF_FFC0, 6'b0};
+    // 64-byte aligned only, so that bursts meet 4 KB boundaries
+    return {20'h00051, job, 32'($urandom), 6'b0};
   endfunction
 
   // clock and cycle count

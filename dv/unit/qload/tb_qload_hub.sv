@@ -49,6 +49,10 @@ module tb_qload_hub
         request.beats = int'(rd.req_beats_m1) + 1;
         request.job   = rd.req_job;
         request.error = 1'b0;
+        if (int'(request.addr[11:0]) + 64 * request.beats > 4096) begin
+          $fatal(1, "tb_qload: burst at %h of %0d beats crosses a 4 KB boundary", request.addr,
+                 request.beats);
+        end
         for (int b = 0; b < request.beats; b++) begin
           if (error_at.exists(request.addr + ADDR_W'(64 * b))) begin
             request.error = 1'b1;

@@ -47,7 +47,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 - Four read ports with KV and metadata queues (KV guaranteed 4 of 8 bursts), a
   metadata hub that spreads every stream over the ports, write-tracker checks of
   every checked read and KV burst before its port queue, 256-beat reorder buffers
-  per port whose slots are reused while their last rows are read, and
+  per port, whose slots take their next burst only once the old rows are read, so
+  no R channel ever waits, and
   token-ordered K and V streams with credits that take appended tokens from the
   bypass port. Read errors, faults and aborts end the partition with a kill token.
 - Append path: block-table and source reads, page scales of opened pages
@@ -355,8 +356,6 @@ before.
   macro, because the token merge looks it up combinationally. The Murphi model of the
   append ordering and `doc/ordering_model.rst` still hold a bypass slot until the
   job's completion.
-- The eqy proof of mutant M11 is close to the 900-second limit of the mutant script
-  on a loaded machine, and exceeded it once under a load average above 20.
 - `bza_softmax` built on its own does not elaborate below 32 rows, because its
   interface ports keep the width of 32 rows, and `bza_wb`, `bza_wb_conv` and
   `bza_qload` do not elaborate at one row. Reduced builds take `bza_softmax_rows` as
