@@ -109,12 +109,14 @@ void AxiMemory::reset() {
     port.bursts.clear();
     port.presented = Presented{};
     port.current_id = 0xFF;
-    port.rready_low = 0;
+    port.rready_low = false;
   }
   write_.bursts.clear();
   write_.early.clear();
   write_.responses.clear();
   write_.presented = false;
+  write_.bready_low = false;
+  cycles_out_of_reset_ = 0;
 }
 
 void AxiMemory::drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &write, bool in_reset) {
@@ -217,7 +219,11 @@ void AxiMemory::drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &wri
 void AxiMemory::sample(const std::array<ReadPortOut, kReadPorts> &read, const WritePortOut &write,
                        bool in_reset, uint64_t cycle) {
   cycle_ = cycle;
-  if (in_reset) return;
+  if (in_reset) {
+    cycles_out_of_reset_ = 0;
+    return;
+  }
+  check_ready(read, write);
 
   for (int p = 0; p < kReadPorts; p++) {
     ReadPort &port = ports_[p];
@@ -242,13 +248,6 @@ void AxiMemory::sample(const std::array<ReadPortOut, kReadPorts> &read, const Wr
 
     if (out.arvalid && port.arready) accept_read(p, out, cycle);
 
-    if (!port.bursts.empty() && !out.rready) {
-      if (++port.rready_low == config.rready_low_limit)
-        TB_ERROR("rd%d: rready low for %d cycles with %zu bursts outstanding", p, port.rready_low,
-                 port.bursts.size());
-    } else {
-      port.rready_low = 0;
-    }
     port.stats.cycles++;
     port.stats.outstanding_sum += port.bursts.size();
   }
@@ -261,6 +260,49 @@ void AxiMemory::sample(const std::array<ReadPortOut, kReadPorts> &read, const Wr
     write_.presented = false;
     for (auto *observer : observers_) observer->on_write_response(burst);
   }
+
+  if (write.wvalid && !write_.wready) write_.w_stalls++;
+  check_write_wait(cycle);
+  cycles_out_of_reset_++;
+}
+
+// Registered outputs still hold their reset values in the first cycle after reset, so
+// the ready rules apply from the second.
+void AxiMemory::check_ready(const std::array<ReadPortOut, kReadPorts> &read, const WritePortOut &write) {
+  const bool checked = cycles_out_of_reset_ > 0;
+  for (int p = 0; p < kReadPorts; p++) {
+    ReadPort &port = ports_[p];
+    const bool low = checked && !read[p].rready;
+    if (low) {
+      port.rready_low_cycles++;
+      if (!port.rready_low)
+        TB_ERROR("rd%d: rready low after reset with %zu bursts outstanding%s", p, port.bursts.size(),
+                 port.presented.valid ? " and a beat presented" : "");
+    }
+    port.rready_low = low;
+  }
+
+  const bool bready_low = checked && !write.bready;
+  if (bready_low) {
+    waits_.bready_low_cycles++;
+    if (write_.presented) waits_.bready_held_cycles++;
+    if (!write_.bready_low)
+      TB_WARNING("wr: bready low after reset with %zu responses due%s", write_.responses.size(),
+                 write_.presented ? " and one presented" : "");
+  }
+  write_.bready_low = bready_low;
+}
+
+void AxiMemory::check_write_wait(uint64_t cycle) {
+  if (write_.bursts.empty()) return;
+  WriteBurst &head = write_.bursts.front();
+  const uint64_t waited = cycle - head.accept_cycle - (write_.w_stalls - head.accept_w_stalls);
+  if (waited <= static_cast<uint64_t>(config.aw_wlast_limit) || head.wait_reported) return;
+  head.wait_reported = true;
+  TB_ERROR("wr: burst at 0x%llx (awlen %d, AW in cycle %llu) has no wlast after %llu cycles, W stalls "
+           "excluded, limit %d",
+           static_cast<unsigned long long>(head.addr), head.len, static_cast<unsigned long long>(head.accept_cycle),
+           static_cast<unsigned long long>(waited), config.aw_wlast_limit);
 }
 
 void AxiMemory::accept_read(int p, const ReadPortOut &out, uint64_t cycle) {
@@ -322,6 +364,7 @@ void AxiMemory::accept_write_address(const WritePortOut &out, uint64_t cycle) {
   burst.addr = out.awaddr;
   burst.len = out.awlen;
   burst.accept_cycle = cycle;
+  burst.accept_w_stalls = write_.w_stalls;
   const auto addr = static_cast<unsigned long long>(burst.addr);
 
   if (out.awburst != 1) TB_ERROR("wr: awburst %d is not INCR (0x%llx)", out.awburst, addr);
@@ -374,6 +417,14 @@ void AxiMemory::apply_beat(WriteBurst &burst, const uint8_t *data, uint64_t stro
              burst.len + 1, static_cast<unsigned long long>(burst.addr));
   if (final_beat || last) {
     burst.done = true;
+    burst.data_wait = cycle - burst.accept_cycle - (write_.w_stalls - burst.accept_w_stalls);
+    waits_.bursts++;
+    if (burst.data_wait > waits_.longest || waits_.bursts == 1) {
+      waits_.longest = burst.data_wait;
+      waits_.longest_addr = burst.addr;
+      waits_.longest_cycle = burst.accept_cycle;
+      waits_.longest_len = burst.len;
+    }
     if (burst.resp == kRespOkay || burst.resp == kRespExokay) {
       for (size_t b = 0; b < burst.held.size(); b++) {
         uint64_t held_strobe;

@@ -73,7 +73,9 @@ struct AxiConfig {
   double w_stall = 0.0;
   double b_stall = 0.0;      // bvalid withheld
   double interleave = 0.5;   // chance of changing burst between two beats, interleaved only
-  int rready_low_limit = 256;
+  // cycles from an AW handshake to its wlast handshake, not counting cycles in which the
+  // model held wready low against a valid beat
+  int aw_wlast_limit = 64;
 };
 
 // an error rule answers every beat that overlaps [lo, hi) with resp, or every
@@ -119,6 +121,9 @@ struct WriteBurst {
   uint64_t addr = 0;
   int len = 0;
   uint64_t accept_cycle = 0;
+  uint64_t accept_w_stalls = 0;
+  uint64_t data_wait = 0;    // AW handshake to wlast, W stalls excluded
+  bool wait_reported = false;
   int beats = 0;
   bool done = false;
   uint8_t resp = kRespOkay;
@@ -187,6 +192,19 @@ class AxiMemory {
   uint64_t write_beats() const { return write_.beats; }
   void clear_stats();
 
+  // channel rules checked in every test
+  struct WriteWaits {
+    uint64_t bursts = 0;
+    uint64_t longest = 0;
+    uint64_t longest_addr = 0;
+    uint64_t longest_cycle = 0;
+    int longest_len = 0;
+    uint64_t bready_low_cycles = 0;
+    uint64_t bready_held_cycles = 0;   // bvalid high and bready low
+  };
+  const WriteWaits &write_waits() const { return waits_; }
+  uint64_t rready_low_cycles(int port) const { return ports_[port].rready_low_cycles; }
+
  private:
   struct Presented {
     bool valid = false;
@@ -205,7 +223,8 @@ class AxiMemory {
     bool arready = false;
     bool withheld = false;
     RUse use = kUseIdle;
-    int rready_low = 0;
+    bool rready_low = false;
+    uint64_t rready_low_cycles = 0;
     PortStats stats;
   };
 
@@ -230,6 +249,8 @@ class AxiMemory {
     bool awready = false;
     bool wready = false;
     uint64_t beats = 0;
+    uint64_t w_stalls = 0;
+    bool bready_low = false;
   };
 
   int draw_latency(Rng &rng, uint64_t lo, uint64_t hi, bool write) const;
@@ -239,6 +260,8 @@ class AxiMemory {
   void accept_write_beat(const uint8_t *data, uint64_t strobe, bool last, uint64_t cycle);
   void apply_beat(WriteBurst &burst, const uint8_t *data, uint64_t strobe, bool last,
                   uint64_t cycle);
+  void check_ready(const std::array<ReadPortOut, kReadPorts> &read, const WritePortOut &write);
+  void check_write_wait(uint64_t cycle);
 
   Memory &memory_;
   Rng data_rng_;
@@ -247,6 +270,8 @@ class AxiMemory {
   std::array<ReadPort, kReadPorts> ports_;
   WritePort write_;
   std::vector<AxiObserver *> observers_;
+  uint64_t cycles_out_of_reset_ = 0;
+  WriteWaits waits_;
   bool forced_policy_ = false;
   ReturnPolicy forced_ = ReturnPolicy::kInterleaved;
 };

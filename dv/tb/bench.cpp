@@ -127,6 +127,16 @@ Bench::Bench(uint64_t seed)
 }
 
 Bench::~Bench() {
+  const auto &waits = axi.write_waits();
+  uint64_t rready_low = 0;
+  for (int p = 0; p < kReadPorts; p++) rready_low += axi.rready_low_cycles(p);
+  TB_INFO("write channel: %llu bursts, longest AW to wlast %llu cycles (0x%llx, awlen %d, AW in cycle %llu), "
+          "bready low in %llu cycles (%llu with bvalid high), rready low in %llu port cycles",
+          static_cast<unsigned long long>(waits.bursts), static_cast<unsigned long long>(waits.longest),
+          static_cast<unsigned long long>(waits.longest_addr), waits.longest_len,
+          static_cast<unsigned long long>(waits.longest_cycle),
+          static_cast<unsigned long long>(waits.bready_low_cycles),
+          static_cast<unsigned long long>(waits.bready_held_cycles), static_cast<unsigned long long>(rready_low));
 #if VM_TRACE
   if (trace_) trace_->close();
 #endif

@@ -140,6 +140,8 @@ int run_one(const Args &args, int argc, char **argv) {
     tb::Bench::write_empty_coverage();
     printf("coverage: no model built\n");
   }
+  if (report.warnings() > 0)
+    printf("WARNINGS %d, first: %s\n", report.warnings(), report.first_warning().c_str());
   if (report.errors() == 0) {
     printf("RESULT PASS\n");
     return 0;
@@ -203,12 +205,14 @@ std::string written_data(const std::string &data, const std::string &test) {
   return data.substr(0, data.size() - 4) + "_" + test + ".dat";
 }
 
-std::string last_result(const std::string &log) {
+std::string last_result(const std::string &log, std::string *warnings) {
   std::ifstream file(log);
   std::string line;
   std::string result;
-  while (std::getline(file, line))
+  while (std::getline(file, line)) {
     if (line.rfind("RESULT ", 0) == 0) result = line.substr(7);
+    if (line.rfind("WARNINGS ", 0) == 0) *warnings = line.substr(9, line.find(',') - 9);
+  }
   return result;
 }
 
@@ -392,6 +396,7 @@ int run_list(const Args &args) {
   int passed = 0;
   int failed = 0;
   int known_failed = 0;
+  int warned = 0;
 
   while (next < entries.size() || !running.empty()) {
     while (next < entries.size() && static_cast<int>(running.size()) < std::max(jobs, 1) &&
@@ -449,13 +454,14 @@ int run_list(const Args &args) {
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
       const std::string shown = entry.seed.empty() ? entry.name : entry.name + " seed " + entry.seed;
       std::string result;
+      std::string warnings;
       bool pass = false;
       if (done == 0) {
         kill(child.pid, SIGKILL);
         waitpid(child.pid, &status, 0);
         result = "killed after " + std::to_string(args.timeout) + " s";
       } else {
-        result = last_result(child.log);
+        result = last_result(child.log, &warnings);
         pass = WIFEXITED(status) && WEXITSTATUS(status) == 0 && result == "PASS";
         const bool has_data = rename(written_data(child.data, entry.name).c_str(), child.data.c_str()) == 0;
         if (pass && !has_data && !args.coverage_dir.empty()) {
@@ -478,6 +484,10 @@ int run_list(const Args &args) {
                entry.known + ")";
       } else {
         line = "FAIL  " + shown + " [" + build + "] " + timing + ": " + result + " (log " + child.log + ")";
+      }
+      if (!warnings.empty()) {
+        line += " (" + warnings + " warnings)";
+        warned++;
       }
       printf("%s\n", line.c_str());
       fflush(stdout);
@@ -504,6 +514,7 @@ int run_list(const Args &args) {
   printf("test processes used %.0f s of CPU\n", static_cast<double>(usage.ru_utime.tv_sec + usage.ru_stime.tv_sec) +
                                                       1e-6 * static_cast<double>(usage.ru_utime.tv_usec + usage.ru_stime.tv_usec));
   if (known_failed > 0) printf("%d known issues failed as listed\n", known_failed);
+  if (warned > 0) printf("%d tests printed warnings\n", warned);
   return failed == 0 ? 0 : 1;
 }
 

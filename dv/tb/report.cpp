@@ -27,6 +27,18 @@ void Report::error(const char *format, ...) {
   if (errors_ == kPrintLimit) printf("ERROR: further errors are counted but not printed\n");
 }
 
+void Report::warning(const char *format, ...) {
+  if (warnings_++ >= kPrintLimit) return;
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  if (warnings_ == 1) first_warning_ = text;
+  printf("WARNING @%llu: %s\n", static_cast<unsigned long long>(cycle()), text);
+  if (warnings_ == kPrintLimit) printf("WARNING: further warnings are counted but not printed\n");
+}
+
 void Report::info(const char *format, ...) {
   if (quiet_) return;
   char text[1024];

@@ -17,9 +17,13 @@ class Report {
 
   void error(const char *format, ...) __attribute__((format(printf, 2, 3)));
   void info(const char *format, ...) __attribute__((format(printf, 2, 3)));
+  // a rule that the specification does not state yet: counted and printed, never failed
+  void warning(const char *format, ...) __attribute__((format(printf, 2, 3)));
   [[noreturn]] void fatal(const char *format, ...) __attribute__((format(printf, 2, 3)));
 
   int errors() const { return errors_; }
+  int warnings() const { return warnings_; }
+  const std::string &first_warning() const { return first_warning_; }
   const std::string &first_error() const { return first_; }
   void set_cycle_source(const uint64_t *cycle) { cycle_ = cycle; }
   void set_quiet(bool quiet) { quiet_ = quiet; }
@@ -29,13 +33,16 @@ class Report {
   static constexpr int kPrintLimit = 50;
   static constexpr int kErrorLimit = 10000;
   int errors_ = 0;
+  int warnings_ = 0;
   bool quiet_ = false;
   std::string first_;
+  std::string first_warning_;
   const uint64_t *cycle_ = nullptr;
 };
 
 #define TB_ERROR(...) ::tb::Report::get().error(__VA_ARGS__)
 #define TB_INFO(...) ::tb::Report::get().info(__VA_ARGS__)
+#define TB_WARNING(...) ::tb::Report::get().warning(__VA_ARGS__)
 #define TB_FATAL(...) ::tb::Report::get().fatal(__VA_ARGS__)
 #define TB_CHECK(cond, ...)                 \
   do {                                      \
