@@ -312,6 +312,56 @@ The fetch testbench drives the combiner's address path on every port beside the
 hub's requesters in its random traffic scenario and checks the data of every
 combiner beat.
 
+Channel waits
+-------------
+
+The harness applies three channel rules in every top-level test. ``rready`` of every
+read port must be high in every cycle from the second cycle after reset on, and the
+first low cycle of each stretch is an error. Every write burst must see its ``wlast``
+handshake within 64 cycles of its AW handshake, not counting the cycles in which the
+memory model withholds ``wready`` from a valid beat. ``bready`` is watched in the same
+way as ``rready``, but because the specification does not yet require it in every
+cycle, a low cycle is counted and reported as a warning, not as an error. Each bench
+prints its longest AW-to-``wlast`` wait when it ends. These tests of the CI list aim
+at the cases where a response or a write could wait inside the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``slot_reuse_faults``
+     - with a memory latency of 2 to 6 cycles, so that every reorder slot is taken
+       again at once, a two-block job aborted every second cycle from its first KV read
+       to past its record, then a four-block job beside two others with an invalid V
+       scale, an invalid table entry, or SLVERR on the last beat of its K or V page,
+       each on block 0, 1 and 3. Every fault is followed by 20 short jobs, and every
+       job must end once with its status, the jobs that end OK exactly as the model
+       wrote them.
+   * - ``combine_n4_writes``
+     - a job of 120 partitions at n = 4 combines while 24 decode jobs with appends
+       run beside it and ``wready`` is withheld in 20% of cycles. The job's partial,
+       output and log-sum-exp bursts are counted, and the longest AW-to-``wlast`` wait
+       of each kind is printed.
+   * - ``append_rewrite_write_hold``
+     - an append and a younger append of the same position, with the older write's
+       responses 5,000 cycles late, beside eight decode jobs of other sequences. The
+       younger writes follow the older responses, the position holds the younger
+       token, and every job of the other sequences completes before the first older
+       response.
+
+The CI list was run once with these rules and tests on the ROWS=32 runner
+(``+jobs=3``), on the shared machine at a load average near 20. Its 130 lines ran
+in 4,886 s of CPU time, 129 passed and ``append_overlap_five_jobs`` failed as its
+known issue. No ``rready`` low cycle was seen. The longest AW-to-``wlast`` wait in
+any test was 13 cycles (``reset_mid_traffic_appends``, ``random_mix_append`` and
+``combine_abort_queued``), and the log-sum-exp bursts of ``combine_n4_writes`` were
+offered only after the combine's last scratch read. ``bready`` was low in every
+test, but in no cycle with ``bvalid`` high. ``slot_reuse_faults`` took 204 s and
+``combine_n4_writes`` 426 s of wall time in that run, because a combine of 120
+partitions of 32 rows writes and reads about 130,000 scratch beats.
+
 Soak runs
 ---------
 

@@ -32,7 +32,7 @@ struct PolicyRun {
   uint64_t gap_cycles = 0;
 };
 
-// rounds of eight 32-beat bursts on port 0 of a bare memory model, rready always high
+// rounds of eight 32-beat bursts on port 0 of a bare memory model, rready and bready always high
 PolicyRun run_policy(uint64_t seed, ReturnPolicy policy) {
   constexpr int kRounds = 16;
   constexpr int kBursts = 8;
@@ -51,6 +51,7 @@ PolicyRun run_policy(uint64_t seed, ReturnPolicy policy) {
   WritePortIn write_in{};
   WritePortOut write_out{};
   for (auto &out : read_out) out.rready = true;
+  write_out.bready = true;
 
   PolicyRun run;
   for (int round = 0; round < kRounds; round++) {

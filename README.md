@@ -253,18 +253,10 @@ before.
 
 ## Known issues
 
-- `numerics_positive` fails since the combiner was rebuilt. Its outputs are unchanged
-  (max 0.50 ulp, split against unsplit 0 ulp), but the harness finds the R channel of
-  port 3 and then of port 0 held (`rready` low) for its limit of 256 cycles, at cycles
-  37,925 and 46,781. The cause has not been traced signal by signal. The likely chain
-  is that the combiner's metadata bursts, which take turns with the hub's on every
-  port, slow the scale-pair and Q reads of the jobs computing beside it, so that the
-  token merge reaches the old rows of a reused reorder slot later. The test passed with the one-beat combiner. With the combiner held to two
-  bursts per port while the hub waits, which the round robin of `doc/interface.rst`
-  (Combining partitions) does not allow, the same test ran without an R-channel hold
-  and with the same outputs. `combine_beside_decode`
-  (`make perf`) and `soak_random` seed 16 (`make soak`) have not been run with the new
-  combiner.
+- `combine_beside_decode` (`make perf`) and `soak_random` seed 16 (`make soak`) have not
+  been run with the rebuilt combiner. `numerics_positive`, which failed after the rebuild
+  on an R channel held (`rready` low) for the harness's former limit of 256 cycles, passes
+  on the present RTL, where the harness requires `rready` in every cycle after reset.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
   cycle against 0.90 (0.829 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
@@ -285,15 +277,10 @@ before.
   account puts 44% of the idle R-channel cycles in credit waits and 41% in full
   reorder slots, and the append slots live 1,413 cycles, a bound of 0.362. The decode
   batch at n = 4 was not rerun.
-- A read port holds its R channel while a KV beat waits for the old rows of its
-  reorder slot to be read (`rready` low), and the length of that hold depends on how
-  soon the token merge reaches those rows. The merge can in turn wait for scale pairs
-  and Q beats, which arrive on the same four R channels. When metadata reads were
-  slowed by more metadata traffic (a faster combine, or Q read in 32-beat bursts, in
-  designs that were tried and not kept), `numerics_zero_mean`, `numerics_positive`
-  and `random_mix_split` found a channel held for the harness limit of 256 cycles.
-  No bound on the hold is proved, and the present design passes these tests only with
-  its present metadata load.
+- The specification does not say whether `bready` is asserted in every cycle. The harness
+  counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
+  from reset to the first write and at times later while responses are still in their
+  latency, but never while `bvalid` is high.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
