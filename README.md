@@ -254,6 +254,10 @@ before.
 
 ## Known issues
 
+- `combine_beside_decode` (`make perf`) and `soak_random` seed 16 (`make soak`) have not
+  been run with the rebuilt combiner. `numerics_positive`, which failed after the rebuild
+  on an R channel held (`rready` low) for the harness's former limit of 256 cycles, passes
+  on the present RTL, where the harness requires `rready` in every cycle after reset.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
   cycle against 0.90 (0.829 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
@@ -274,6 +278,10 @@ before.
   account puts 44% of the idle R-channel cycles in credit waits and 41% in full
   reorder slots, and the append slots live 1,413 cycles, a bound of 0.362. The decode
   batch at n = 4 was not rerun.
+- The specification does not say whether `bready` is asserted in every cycle. The harness
+  counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
+  from reset to the first write and at times later while responses are still in their
+  latency, but never while `bvalid` is high.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
