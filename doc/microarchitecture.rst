@@ -1147,13 +1147,269 @@ Measured rates
 ~~~~~~~~~~~~~~
 
 The read rate is measured as :doc:`interface` defines it, by the perf tests of
-``make perf`` (``dv/tests/cases/perf.list``). The tables below were measured on the
-fetch path alone, before the append path was connected: the bypass port of the
-fetch unit was tied to ``k_ready`` high with zero data, so every job took positions
-L - n to L - 1 from the bypass port, failed its result check and reported
-append-committed 0, and the tracker check ports were tied to ``hold`` low. The
-rates count KV tokens read from memory, which these runs read as the full design
-does. The figures of the full design follow them.
+``make perf`` (``dv/tests/cases/perf.list``). Every job of these runs reads its
+source token, writes it and takes it by bypass. The figures of this section were
+taken on the design as this chapter describes it, each test once on its own seed.
+
+.. list-table:: Read rate, tokens per cycle
+   :header-rows: 1
+   :widths: 32 10 12 12 10 24
+
+   * - Workload
+     - Build
+     - Interleaved
+     - Whole bursts
+     - Target
+     - Tests in ``make perf``
+   * - decode batch, 64 sequences, 1K to 32K, n = 1
+     - ROWS=8
+     - 0.772
+     - 0.839
+     - 0.90
+     - ``perf_decode_batch_n1``, ``perf_decode_batch_n1_whole``
+   * - decode batch, 64 sequences, 1K to 32K, n = 4
+     - ROWS=32
+     - 0.755
+     - 0.805
+     - 0.90
+     - ``perf_decode_batch_n4``, ``perf_decode_batch_n4_whole``
+   * - 256 back-to-back 128-token jobs, n = 1
+     - ROWS=8
+     - 0.703
+     - 0.662
+     - 0.75
+     - ``perf_short_jobs_n1``, ``perf_short_jobs_n1_whole``
+   * - 256 back-to-back 128-token jobs, n = 4
+     - ROWS=32
+     - 0.497
+     - 0.494
+     - 0.75
+     - ``perf_short_jobs_n4``, ``perf_short_jobs_n4_whole``
+   * - 64 back-to-back 128-token jobs, n = 4
+     - ROWS=32
+     - 0.487
+     - not run
+     - 0.75
+     - ``perf_short_jobs_n4_64``
+
+The R channels of the four ports, summed, spent their cycles as follows. Idle
+cycles are split by the fetch account state. States 7 (tracker) and 9 (no report)
+had no idle cycle in any run, and no R-channel cycle was held (``rready`` low).
+
+.. list-table:: R-channel cycles and idle cycles by state, decode batch
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Cycles
+     - n = 1
+     - n = 1, whole bursts
+     - n = 4
+     - n = 4, whole bursts
+   * - KV beat
+     - 77.2%
+     - 83.9%
+     - 75.5%
+     - 80.5%
+   * - metadata beat
+     - 2.2%
+     - 2.4%
+     - 4.7%
+     - 5.0%
+   * - RVALID withheld by the memory model
+     - 8.8%
+     - 9.6%
+     - 8.9%
+     - 9.5%
+   * - idle
+     - 11.8%
+     - 4.1%
+     - 10.9%
+     - 5.0%
+   * - idle, 0 issuing
+     - 85,804
+     - 28,455
+     - 73,812
+     - 31,113
+   * - idle, 1 no slot
+     - 580,143
+     - 165,108
+     - 500,821
+     - 183,990
+   * - idle, 2 meta limit
+     - 6,386
+     - 10,454
+     - 10,817
+     - 11,771
+   * - idle, 3 no block
+     - 328
+     - 311
+     - 281
+     - 259
+   * - idle, 4 scale wait
+     - 139
+     - 6,986
+     - 316
+     - 17,907
+   * - idle, 5 credit
+     - 362
+     - 0
+     - 1,503
+     - 1,305
+   * - idle, 6 no partition
+     - 6,194
+     - 6,175
+     - 12,560
+     - 11,607
+   * - idle, 8 no grant
+     - 8
+     - 8
+     - 8
+     - 8
+
+.. list-table:: R-channel cycles and idle cycles by state, 128-token jobs
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Cycles
+     - n = 1
+     - n = 1, whole bursts
+     - n = 4
+     - n = 4, whole bursts
+   * - KV beat
+     - 70.3%
+     - 66.2%
+     - 49.7%
+     - 49.3%
+   * - metadata beat
+     - 7.2%
+     - 6.8%
+     - 17.2%
+     - 17.1%
+   * - RVALID withheld by the memory model
+     - 8.6%
+     - 8.2%
+     - 7.4%
+     - 7.4%
+   * - idle
+     - 13.9%
+     - 18.7%
+     - 25.6%
+     - 26.1%
+   * - idle, 0 issuing
+     - 4,588
+     - 6,819
+     - 10,703
+     - 12,322
+   * - idle, 1 no slot
+     - 16,496
+     - 19,805
+     - 26,228
+     - 29,789
+   * - idle, 2 meta limit
+     - 724
+     - 433
+     - 308
+     - 150
+   * - idle, 3 no block
+     - 302
+     - 324
+     - 552
+     - 550
+   * - idle, 4 scale wait
+     - 1,095
+     - 6,926
+     - 23,346
+     - 20,647
+   * - idle, 5 credit
+     - 289
+     - 0
+     - 1,050
+     - 497
+   * - idle, 6 no partition
+     - 2,258
+     - 2,475
+     - 3,111
+     - 3,272
+   * - idle, 8 no grant
+     - 8
+     - 8
+     - 8
+     - 8
+   * - append slot lifetime, cycles
+     - 708.8
+     - 753.0
+     - 979.4
+     - 986.3
+   * - bound, 4 x 128 / lifetime
+     - 0.722
+     - 0.680
+     - 0.523
+     - 0.519
+   * - metadata slots all busy, share of cycles
+     - 85.1%
+     - 88.9%
+     - 90.3%
+     - 91.2%
+   * - scale-pair read waiting for a metadata slot, share of cycles
+     - 83.1%
+     - 86.4%
+     - 87.6%
+     - 88.8%
+
+In the decode batch most idle cycles have every reorder slot of the port taken, as
+on the earlier designs below. With interleaved returns the rate is 0.025 below the
+0.797 of the design that issued a slot's next burst at once and held its beats on
+the R channel until the old rows were read, and the idle cycles with no free slot
+rose from 427,162 to 580,143. A slot's next burst now begins its memory latency only
+after the old rows are read, so that latency no longer overlaps the read-out, which
+is the likely cause. With whole-burst returns the rate rose from 0.829 to 0.839. The
+two fetch designs were not run side by side on one tree, so the effect of the fetch
+change is not separated from that of the other changes since.
+
+With four query tokens the decode batch reads 0.755 tokens per cycle (0.805 with
+whole bursts), against 0.758 on the full design before the append slots were freed
+early and 0.761 on the fetch path alone. Its idle cycles are again mostly in state 1
+(83%, against 414,957 cycles on the fetch path alone), and state 4 fell from 55,071
+idle cycles to 316.
+
+The 128-token jobs read faster than on the earlier designs, 0.703 against 0.648 with
+interleaved returns and 0.662 against 0.594 with whole bursts (the runs after the
+change under Translation ahead of the fetch path). The query loader reads the 2 KB
+of Q of an 8-row partition in one or two bursts (375 Q bursts for 256 partitions)
+where it took four or five, and the idle cycles of state 4 (scale wait) fell from
+8,407 to 1,095 and from 14,873 to 6,926. The append slot lives 708.8 cycles (753.0
+with whole bursts), and each measured rate is within 0.02 of the bound that this
+sets. The 16 metadata slots of the hub are still all busy in 85% to 89% of the
+cycles, so they remain the limit described under Translation ahead of the fetch
+path.
+
+With four query tokens the credit waits that set the 128-token jobs before (44% of
+their idle cycles) fell to 1.6% (840 cycles for query credit, 210 for drain credit),
+and the rate rose from 0.346 to 0.497. The idle cycles are now 40% in state 1 and
+36% in state 4. Metadata takes 17.2% of the R-channel cycles, 5.85 of the 16
+metadata slots hold answered data on average, and the append slot lives 979.4
+cycles, a bound of 0.523. With whole bursts the rate is 0.494 (0.328 before), with
+44% of the idle cycles in state 1 and 31% in state 4. The 64-job run reads 0.487
+tokens per cycle against 0.490 when the 32-beat Q reads were added, and every step
+of its query account is within 10 cycles of the account given under Translation
+ahead of the fetch path.
+
+The moving-maximum test (``perf_moving_max``, ROWS=8) takes 3,514 cycles with the
+row maximum fixed and 3,514 with it moving mid-page, so the move adds no fetch
+bubble.
+
+``combine_beside_decode``, the decode batch beside a job that combines, was still
+running when these figures were taken.
+
+Fetch path alone
+~~~~~~~~~~~~~~~~
+
+The tables below were measured on the fetch path alone, before the append path was
+connected: the bypass port of the fetch unit was tied to ``k_ready`` high with zero
+data, so every job took positions L - n to L - 1 from the bypass port, failed its
+result check and reported append-committed 0, and the tracker check ports were tied
+to ``hold`` low. The rates count KV tokens read from memory, which these runs read
+as the full design does.
 
 .. list-table:: Read rate, tokens per cycle
    :header-rows: 1
@@ -1272,13 +1528,11 @@ pace with 128-token jobs.
 Full design
 ~~~~~~~~~~~
 
-With the append path connected, every job of the throughput runs reads its source
-token, writes it and takes it by bypass. ``make perf`` then measures the following.
-The figures of this section were taken before partitions were released ahead of
-their grant.
-The n = 1 rows were measured with append slots freed at the K of the last
-appended token, on the ROWS=8 build only. The n = 4 rows were measured while a slot
-was held until the job's ``job_end`` and have not been run since.
+The runs of this section were made on the full design before partitions were
+released ahead of their grant. The n = 1 rows were measured with append slots freed
+at the K of the last appended token, on the ROWS=8 build only. The n = 4 rows were
+measured while a slot was held until the job's ``job_end`` and have not been run
+since.
 
 .. list-table:: Read rate of the full design, tokens per cycle
    :header-rows: 1
@@ -1551,8 +1805,8 @@ credit, 103 for drain credit), and the copy stage now waits for the shadow set i
 state 1 (6,094) and state 4 (4,159, none before). The drain set is freed 165 to
 168 cycles after a partition's final token in both runs, close to the 171 cycles
 per partition that 0.75 tokens per cycle allows, so drain credit will bind near the
-target. ``perf_short_jobs_n4`` and the whole-burst runs have not been rerun with
-the new query loader.
+target. ``perf_short_jobs_n4`` and its whole-burst run were run again with the
+present design (see Measured rates).
 
 .. list-table:: Query account of ``perf_short_jobs_n4_64``, mean cycles per partition
    :header-rows: 1

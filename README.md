@@ -80,14 +80,16 @@ ring    | job queue   |<--end---|           |            | walker     |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
-| row maximum moving mid-page | 3435 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.797 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.829 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
-| decode batch, n = 4, ROWS=32 build, before the append slots were freed early | 0.758 tokens per cycle; not rerun, and not run with whole-burst returns | 0.90 | `perf_decode_batch_n4`, `perf_decode_batch_n4_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.648 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.591 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.346 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
-| the same with whole-burst returns | 0.328 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
+| row maximum moving mid-page | 3514 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.772 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.839 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
+| decode batch, n = 4, ROWS=32 build | 0.755 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| decode batch, n = 4, whole-burst returns, ROWS=32 build | 0.805 tokens per cycle | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.703 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.662 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.497 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.747 beats per cycle with interleaved returns; whole-burst returns not run at the top level | 1.5 | `combine_read_rate` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
@@ -265,26 +267,23 @@ before.
   and with the same outputs. `combine_beside_decode`
   (`make perf`) and `soak_random` seed 16 (`make soak`) have not been run with the new
   combiner.
-- Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
-  cycle against 0.90 (0.829 with whole-burst returns). Almost every idle R-channel
+- Sustained read rate misses both targets. The decode batch reaches 0.772 tokens per
+  cycle against 0.90 (0.839 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
-  latency or by complete bursts that wait for in-order consumption, and the 0.90
-  target also equals the whole port supply that the R-channel stalls leave before any
-  metadata is read. Back-to-back 128-token jobs reach 0.648 against 0.75 (0.591 with
-  whole-burst returns). An append slot is now freed when the token merge takes the
-  job's last appended token, so a slot lives exactly as long as its partition stays in
-  the fetch path (about 770 cycles), and the four fetch slots set the same bound as
-  the four append slots did: four partitions of 128 tokens in 770 cycles is 0.665,
-  against the 683 cycles that 0.75 allows. The n = 4 runs were last measured before
-  this change (0.758 for the decode batch, 0.345 and 0.327 for the short jobs), and at
-  n = 4 the Q and metadata reads of a 128-token job leave a ceiling of 0.67 under the
-  memory model. The decode batch at n = 4 has not been run with whole-burst returns.
-  `doc/microarchitecture.rst` (Performance) gives the account of each run. The perf
-  tests are in `dv/tests/cases/known_issues.list`. At n = 4 the short jobs were
-  measured again on the present RTL (0.346, and 0.328 with whole-burst returns). Their
-  account puts 44% of the idle R-channel cycles in credit waits and 41% in full
-  reorder slots, and the append slots live 1,413 cycles, a bound of 0.362. The decode
-  batch at n = 4 was not rerun.
+  latency or by complete bursts that wait for in-order consumption or for their rows
+  to be read, and the 0.90 target also equals the whole port supply that the R-channel
+  stalls leave before any metadata is read. The interleaved rate is 0.025 lower, and
+  the whole-burst rate 0.010 higher, than on the design before a slot's next burst
+  waited for its old rows. Back-to-back 128-token jobs reach 0.703 against 0.75 (0.662
+  with whole-burst returns). An append slot lives exactly as long as its partition
+  stays in the fetch path (709 cycles, 753 with whole-burst returns), and four
+  partitions of 128 tokens in that time bound the rate at 0.722 (0.680), against the
+  683 cycles that 0.75 allows. The 16 metadata slots of the hub are all busy in 85% of
+  the cycles and hold back the scale-pair reads. At n = 4 the decode batch reaches
+  0.755 (0.805 with whole-burst returns) and the short jobs 0.497 (0.494), and the Q
+  and metadata reads of a 128-token job leave a ceiling of 0.67 under the memory
+  model. `doc/microarchitecture.rst` (Performance) gives the account of each run. The
+  perf tests are in `dv/tests/cases/known_issues.list`.
 - A read port holds its R channel while a KV beat waits for the old rows of its
   reorder slot to be read (`rready` low), and the length of that hold depends on how
   soon the token merge reaches those rows. The merge can in turn wait for scale pairs
