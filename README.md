@@ -115,9 +115,9 @@ pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV 
 score arrays and the top are built with their rows as black boxes that carry a
 timing model of the row's own build, so paths into and out of the rows are timed,
 and their full-size counts add the row build once per row (`doc/synthesis.rst`).
-Every build below except the flat top is one target of `make synth`, and none of
-them has a path with negative slack. The top has not been synthesized at 32 rows
-(see Known issues).
+Every build below except the flat top is one target of `make synth`. The write-back
+unit has paths with negative slack (see Known issues), and no other unit build has
+one. The top has not been synthesized at 32 rows (see Known issues).
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
@@ -127,16 +127,16 @@ them has a path with negative slack. The top has not been synthesized at 32 rows
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
-| write-back `bza_wb`, 32 rows | 785,546 | 96,917 | 0 | +1.45 ns | `make synth-wb` |
-| fetch `bza_fetch` | 144,820 | 46,331 | 96 | +1.24 ns | `make synth-fetch` |
+| write-back `bza_wb`, 32 rows | 929,341 | 133,008 | 67 | -1.12 ns | `make synth-wb` |
+| fetch `bza_fetch` | 138,457 | 45,500 | 96 | +1.15 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
-| scheduler `bza_sched` | 60,938 | 7,756 | 0 | +1.44 ns | `make synth-sched` |
-| walker `bza_walker` | 54,759 | 9,686 | 8 | +1.33 ns | `make synth-walk` |
+| scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
+| walker `bza_walker` | 88,707 | 14,227 | 8 | +1.16 ns | `make synth-walk` |
 | append path `bza_append` | 390,986 | 50,772 | 8 | +0.73 ns | `make synth-append` |
-| write tracker `bza_tracker` | 94,536 | 10,336 | 0 | +1.37 ns | `make synth-tracker` |
+| write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,747,746 + 2 PV and 2 score rows = 3,491,064 | 446,079 | 120 | +0.70 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,030,967 | 3,521,687 | 128 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,206,998 | 3,562,606 | 195 | | sum of the unit rows above |
 
 Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
 constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
