@@ -445,7 +445,7 @@ PNR_BUILDS ?= fetch-reorder front-irq append-div fetch-rdport append-lane front-
   softmax-sum front-cpl wb-ser sched-issue front-regs score-count pv-lane walk-xlate \
   append-write front-desc softmax-scale qload walk-prefetch sched-track append-read \
   append-rsv tracker wb-wrq fetch-issue walk-out fetch-merge softmax-exp2 sched-queue \
-  wb-wr score-tree
+  wb-wr score-tree sched-grant wb-comb-read wb-ready
 PNR_STEP ?= finish
 
 # A build with more pins than the edge of a 40% core can hold gets a lower utilization.
@@ -459,6 +459,8 @@ PNR_sched-queue_PARAMS := SET_DROP 1 RESERVE_AT_ISSUE 0
 PNR_sched-issue_TOP := bza_sched_issue
 PNR_sched-issue_PARAMS := RESERVE_AT_ISSUE 0
 PNR_sched-track_TOP := bza_sched_track
+PNR_sched-grant_TOP := bza_sched_grant
+PNR_sched-grant_PARAMS := RESERVE_AT_ISSUE 0
 PNR_walk-prefetch_TOP := bza_walk_prefetch
 PNR_walk-xlate_TOP := bza_walk_xlate
 PNR_walk-out_TOP := bza_walk_out
@@ -481,6 +483,8 @@ PNR_append-lane_TOP := bza_append_lane
 PNR_wb-ser_TOP := bza_wb_ser
 PNR_wb-wr_TOP := bza_wb_wr
 PNR_wb-wrq_TOP := bza_wb_wrq
+PNR_wb-comb-read_TOP := bza_wb_comb_read
+PNR_wb-ready_TOP := bza_wb_ready
 PNR_softmax-exp2_TOP := bza_exp2
 PNR_softmax-exp2_PARAMS := LANES 1
 PNR_softmax-sum_TOP := bza_acc_lane
