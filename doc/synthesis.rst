@@ -757,6 +757,16 @@ Results
      - +0.046 (0.000)
      - 0
      - 0
+   * - ``make pnr-softmax-scale``
+     - 7,796
+     - 873.5
+     - 0
+     - +1.249 (0.000)
+     - +0.033 (0.000)
+     - +1.869 (0.000)
+     - +0.039 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
@@ -773,13 +783,14 @@ and has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
 two at a time with two threads each (``NUM_CORES=2``) on six cores at a load average
 of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 46
 minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in
-the detailed routing of ``pnr-front-desc``. Of the 32 builds in ``PNR_BUILDS``, the 15 in the table were run
-to the end. ``pnr-append-write`` and ``pnr-softmax-scale`` were still in routing when
-these figures were taken, and ``pnr-append-read``, ``pnr-append-rsv``,
-``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``, ``pnr-softmax-exp2`` and
-``pnr-score-tree`` have not been run. The walker, scheduler
-and write-back builds other than ``pnr-walk-xlate`` and ``pnr-sched-issue`` were left
-out of that session, because the RTL of those units was being changed, and those two
-were routed on the earlier RTL. ``make pnr`` has therefore not been run as a whole,
-and the write tracker, the write-back unit and the score dot-product tree have no
-routed build yet.
+the detailed routing of ``pnr-front-desc``. The layout of
+``pnr-softmax-scale`` was run in a third session, in the same way, after a check
+that every build still elaborates on its RTL. Of the 35 builds in ``PNR_BUILDS``, the
+16 in the table were run to the end. ``pnr-append-write`` and ``pnr-append-read``
+were in routing when these figures were taken, and ``pnr-append-rsv``,
+``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``, ``pnr-softmax-exp2``,
+``pnr-score-tree`` and the scheduler, walker and write-back builds other than
+``pnr-walk-xlate`` and ``pnr-sched-issue`` have not been run. Those two were routed
+on the earlier RTL of their units. ``make pnr`` has therefore not been run as a
+whole, and the write tracker, the write-back unit and the score dot-product tree
+have no routed build yet.

@@ -167,6 +167,7 @@ those of the builds that drive the top's ports must also be low in reset
 | PV accumulator lane `bza_pv_lanes`, one of 128 in a row | 5,606 | 650 | 0 | +1.249 ns | +0.034 ns | +1.872 ns | +0.034 ns | no control output | `make pnr-pv-lane` |
 | score sign count `bza_csa_tree`, 128 terms of 8 bits | 7,411 | 797 | 0 | +0.693 ns | +0.215 ns | +1.295 ns | +0.157 ns | no control output | `make pnr-score-count` |
 | descriptor fetch `bza_desc_fetch` | 8,726 | 1,218 | 0 | +1.007 ns | +0.055 ns | +1.460 ns | +0.046 ns | pass, 7 outputs | `make pnr-front-desc` |
+| softmax scale multiplier `bza_mul_add`, 32 x 24 bits, one lane of 32 | 7,796 | 874 | 0 | +1.249 ns | +0.033 ns | +1.869 ns | +0.039 ns | no control output | `make pnr-softmax-scale` |
 
 ## Layout
 
@@ -300,13 +301,13 @@ before.
   reservation then take longer than the first job needs to reach its first output
   write. `append_slots_recycled` shows four jobs overlapping with every slot freed
   before its job ends.
-- Layout (`make pnr`) has routed 15 of its 32 builds, all passing, and `make pnr` has
-  not run as a whole. `append-write` and `softmax-scale` were still in routing when
-  these figures were taken. `append-read`, `append-rsv`, `tracker`, `fetch-issue`,
-  `fetch-merge`, `softmax-exp2` and `score-tree` have not been run. The walker,
-  scheduler and write-back builds (`walk-prefetch`, `walk-out`, `sched-queue`,
-  `sched-track`, `wb-ser`, `wb-wrq` and `wb-wr`) were left out of the latest run
-  because the RTL of those units was being changed at the time. `walk-xlate` and
+- Layout (`make pnr`) has routed 16 of its 35 builds, all passing, and `make pnr` has
+  not run as a whole. `append-write` and `append-read` were in routing when these
+  figures were taken. `append-rsv`, `tracker`, `fetch-issue`, `fetch-merge`,
+  `softmax-exp2` and `score-tree` have not been run, and neither have the builds of
+  the scheduler (`sched-queue`, `sched-track`, `sched-grant`), the walker
+  (`walk-prefetch`, `walk-out`) and the write-back unit (`wb-ser`, `wb-wrq`, `wb-wr`,
+  `wb-comb-read`, `wb-ready`), whose RTL changed after the earlier layouts. `walk-xlate` and
   `sched-issue` were routed on the earlier RTL of their units. Several builds stand
   for a unit at reduced parameters: the write tracker at 4 entries of 16, one lane or
   one row of the softmax, PV and score datapaths, and one of the read ports, reorder
