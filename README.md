@@ -71,11 +71,10 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 107 of 110 pass; `append_overlap_five_jobs`, `combine_read_rate` and `combine_beside_decode_short` fail as known issues | all | `make test` |
-| top-level tests of faults, aborts, resets, written tail scales and shared prefixes for jobs queued behind full fetch slots, and of queued combines (15 tests, run one by one) | 12 pass; `combine_queue_full`, `combine_beside_decode_saturated_short` and `combine_read_rate_whole` fail as known issues | all | `make test` (part of its list) |
-| unit testbenches | 10 of 10 pass | all | `make unit` |
-| soak, `dv/tests/cases/soak.list` (80 lines), last run before the append slots were freed early | 29 lines decided, all passing; seed 16 on the ROWS=32 build failed in the run before that | all | `make soak` (part of its list) |
-| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached; the tracker proofs rerun with 7 read checks | proved | `make formal` |
+| top-level tests, CI list | 129 of 130 pass; `append_overlap_five_jobs` fails as a known issue | all | `make test` |
+| unit testbenches | 11 of 11 pass | all | `make unit` |
+| soak, `dv/tests/cases/soak.list` (80 lines) | 66 lines decided: all 40 ROWS=8 lines and 25 ROWS=32 lines pass, seed 16 on ROWS=32 fails (see Known issues); ROWS=32 seeds 23 and 28 to 40 not decided | all | `make soak` (part of its list) |
+| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
@@ -92,15 +91,15 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
-| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.747 beats per cycle with interleaved returns; whole-burst returns not run at the top level | 1.5 | `combine_read_rate` in `make test` |
+| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
-| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 1.111 beats per cycle, batch at 0.316 tokens per cycle, 47 batch records during the combine | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | not measured | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
+| decode batch beside a job of 120 partitions and 32 rows that combines | not measured: started twice and stopped unfinished | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | before that rewrite 32 killed, 4 proved equivalent by eqy, none waived; not rerun since | at most 2 waived in the whole table | `make mutants` |
-| line and branch coverage of `rtl/` | lines 99.8% (1270 of 1273), branches 99.5% (1470 of 1478), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
+| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | 29 killed (M11 now by `unit-qload`), M27 proved equivalent by eqy; M13 and M25 survive their tests, and their eqy proofs, which passed in earlier runs, reached the 900-second limit in a run at a load average above 20 | at most 2 waived in the whole table | `make mutants` |
+| line and branch coverage of `rtl/` | lines 99.8% (1324 of 1326), branches 99.4% (1574 of 1584), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
@@ -257,10 +256,17 @@ before.
 
 ## Known issues
 
-- `combine_beside_decode` (`make perf`) and `soak_random` seed 16 (`make soak`) have not
-  been run with the rebuilt combiner. `numerics_positive`, which failed after the rebuild
-  on an R channel held (`rready` low) for the harness's former limit of 256 cycles, passes
-  on the present RTL, where the harness requires `rready` in every cycle after reset.
+- `soak_random` seed 16 on the ROWS=32 build fails. It no longer stalls: the run
+  completes all 28 jobs in 991,315 cycles, but job 27 reports append-committed 0
+  where the reference model expects 1. The cause has not been traced. The same seed passes on the ROWS=8
+  build. In the `make soak` run this line reached the one-hour wall-clock limit on a
+  machine at a load average above 20, and the result above is from a rerun without
+  the limit. ROWS=32 seeds 23 and 28 to 40 were not decided in the latest run.
+- `combine_beside_decode` (`make perf`) has not been measured: it was started twice
+  and stopped unfinished, so the decode rate beside a long combine is known only from
+  the shorter `combine_beside_decode_short`, where batch records keep coming during
+  the combine (57 records, at most 2,614 cycles apart) and the combine reads at 0.990
+  beats per cycle beside the batch, against 1.755 alone.
 - Sustained read rate misses both targets. The decode batch reaches 0.772 tokens per
   cycle against 0.90 (0.839 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
@@ -282,6 +288,13 @@ before.
   counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
   from reset to the first write and at times later while responses are still in their
   latency, but never while `bvalid` is high.
+- The write-back unit misses timing before placement (`make synth-wb`): worst slack
+  -1.12 ns at 3.0 ns, total -237.9 ns over 259 endpoints, 247 of them in the
+  combiner's region buffer (`u_comb.u_buf`, from the copy of the read order `order_rd`
+  to the received-beat flags `received`) and 12 in its read engine. The combiner was
+  rebuilt as a background engine after the previous synthesis of the unit, and its
+  buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
+  rebuilt combiner.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
@@ -323,12 +336,10 @@ before.
   boxed. The largest top synthesized is at 2 rows, flat (`make synth-top
   SYNTH_ROWS=2`, 95 minutes at 7.7 GB, and a timing report that needs more than
   11 GB) and with its rows boxed (`make synth-top-boxed`). The PV and score arrays
-  are timed at 32 rows only through row models, not flat. Both top builds, the fetch
-  unit and the write-back unit were run before the latest changes to their RTL and
-  have not been rerun. Only setup is checked before placement.
-- The soak was last run before the append slots were freed early: 29 of the 80 lines
-  of `soak.list` decided in that run, all passing, with seed 1 on ROWS=32 stopped by
-  the wall-clock limit on the loaded machine. Seed 16 had not been decided.
+  are timed at 32 rows only through row models, not flat. Both top builds were run
+  before the latest changes to the RTL of their units. Their rerun on the present RTL
+  (`make synth-top-boxed`) was stopped unfinished, and the attempt at 32 rows with
+  the rows boxed was not started. Only setup is checked before placement.
 - Progress of the write tracker and the reorder buffer is proved only under an
   assumed bound on their environment: every tracker entry is freed or released, and
   every reorder burst ends and is released, within a bound of at most 1,023 cycles
