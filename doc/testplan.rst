@@ -351,10 +351,19 @@ at the cases where a response or a write could wait inside the block.
        token, and every job of the other sequences completes before the first older
        response.
 
+``scale_extremes`` sits beside them in the CI list. It gives valid K and V page
+scales from the smallest to the largest normal FP32 value, alone, in fixed pairs of a
+large K scale and a small V scale, and in 36 random pairs, to the second page of
+jobs of 48 tokens, and compares every output and log-sum-exp value with the model.
+Float64 attention is not applied, because the scores of a large K scale saturate as
+the specification states. It fails as a known issue: with a K scale of 0x44DFE13B
+and a V scale of 0x08CCB753, job 56 ends OK and writes 0x4044 for row 5, dimension
+73, where the model writes +0.
+
 The CI list was run once with these rules and tests on the ROWS=32 runner
 (``+jobs=3``), on the shared machine at a load average near 20. Its 130 lines ran
 in 4,886 s of CPU time, 129 passed and ``append_overlap_five_jobs`` failed as its
-known issue. No ``rready`` low cycle was seen. The longest AW-to-``wlast`` wait in
+known issue. ``scale_extremes`` was added after that run and was run alone. No ``rready`` low cycle was seen. The longest AW-to-``wlast`` wait in
 any test was 13 cycles (``reset_mid_traffic_appends``, ``random_mix_append`` and
 ``combine_abort_queued``), and the log-sum-exp bursts of ``combine_n4_writes`` were
 offered only after the combine's last scratch read. ``bready`` was low in every

@@ -281,6 +281,11 @@ before.
   counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
   from reset to the first write and at times later while responses are still in their
   latency, but never while `bvalid` is high.
+- `scale_extremes` fails: a job whose second page has a K scale of 0x44DFE13B and a V
+  scale of 0x08CCB753 ends OK with one output element written as 0x4044 (3.06) where the
+  model writes +0. The same kind of difference, an output of a few units against +0 in
+  the model and in float64 attention, was seen in short jobs whose last page had a scale
+  word left at random memory contents. The cause has not been traced.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
