@@ -366,8 +366,8 @@ in 4,886 s of CPU time, 129 passed and ``append_overlap_five_jobs`` failed as it
 known issue. ``scale_extremes`` was added after that run and was run alone. No ``rready`` low cycle was seen. The longest AW-to-``wlast`` wait in
 any test was 13 cycles (``reset_mid_traffic_appends``, ``random_mix_append`` and
 ``combine_abort_queued``), and the log-sum-exp bursts of ``combine_n4_writes`` were
-offered only after the combine's last scratch read. ``bready`` was low in every
-test, but in no cycle with ``bvalid`` high. ``slot_reuse_faults`` took 204 s and
+offered only after the combine's last scratch read. ``bready`` was low in some
+cycles of every test, but in no cycle with ``bvalid`` high. ``slot_reuse_faults`` took 204 s and
 ``combine_n4_writes`` 426 s of wall time in that run, because a combine of 120
 partitions of 32 rows writes and reads about 130,000 scratch beats.
 
