@@ -243,8 +243,13 @@ and test, and counts only if the test passes.
 | with coverage: 8 cores, other jobs at a load average of 6 to 17 | failed at the coverage report, see below | 25 min 28 s |
 | with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), every other process held off those cores | passed | 74 min 24 s |
 | with coverage: 8 cores, no other jobs, the same RTL without the 15 tests of queued jobs and combines | passed | 28 min 17 s |
+| with coverage: 8 cores, the present RTL and tests without `scale_extremes`, with a model compile and two short tests beside it (load average about 12) | passed | 34 min 27 s |
 
-The limits are 30 minutes on 8 cores and 90 minutes on two cores. In the run with
+The limits are 30 minutes on 8 cores and 90 minutes on two cores. The present tree
+has not been timed on an idle machine or on two cores, and its one 8-core run, with
+other work beside it, took 34 min 27 s, over the 8-core limit. The combine tests added
+since the earlier runs (`combine_n4_writes`, `combine_read_rate_whole` and the long
+combines, 5 to 7 minutes each on the ROWS=32 model) account for most of the growth. In the run with
 coverage every test, unit testbench, proof and mutant passed, and the coverage report
 refused the empty data file of `axi_mem_return_policies`, which builds no model. The
 harness now marks such a test in its log and the report leaves it out. That report,
