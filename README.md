@@ -64,8 +64,11 @@ ring    | job queue   |<--end---|           |            | walker     |
   Han-Carlson adder), online softmax with an integer reference maximum and a
   term-side exponent offset, 32 exp2 per cycle, and a 32 x 128 PV array of 56-bit
   accumulators with a drain register set.
-- Write-back with exactly rounded BF16 division, log-sum-exp, FP64 scratch
-  partials and the partition combiner, behind a write arbiter.
+- Write-back with exactly rounded BF16 division, log-sum-exp and FP64 scratch
+  partials, behind a write arbiter, and a partition combiner that runs beside the
+  drain path: split jobs wait in a ready list and a 4-entry combine queue, and the
+  combiner reads scratch on its own read path to every port into reserved buffer
+  space and merges two beats per cycle.
 
 ## Measured results
 
@@ -305,6 +308,9 @@ before.
   rebuilt as a background engine after the previous synthesis of the unit, and its
   buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
   rebuilt combiner.
+- `make ci` took 34 min 27 s on 8 cores with other work beside it, over its 30-minute
+  limit (see Building and testing). It has not been timed on this tree on an idle
+  machine or on two cores.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
