@@ -820,10 +820,9 @@ the combiner's register, only while the port has fewer than 4 metadata bursts
 outstanding, the hub's and the combiner's together. While the hub's queue for the
 port is not empty, the combiner's register is taken only while the combiner has
 fewer than 2 bursts outstanding on that port (``comb_count_q``), so a waiting hub
-read gets at least 2 of the port's 4 metadata bursts as earlier bursts end. With the
-combiner allowed 3 bursts beside a busy hub, the scale-pair and Q reads of the jobs
-computing beside a combine slowed enough that ``numerics_positive`` found an R
-channel held for its limit of 256 cycles. When both may take the port, it alternates
+read gets at least 2 of the port's 4 metadata bursts as earlier bursts end. The limit keeps
+the scale-pair and Q reads of the jobs computing beside a combine from waiting
+behind three combine bursts on every port. When both may take the port, it alternates
 between them, as the port does between KV and metadata. A combine burst therefore
 waits for at most one hub burst on its port once it is below 2 outstanding there,
 a hub burst for at most one combine burst, and the combiner, with three IDs, never
