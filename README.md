@@ -73,7 +73,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | top-level tests, CI list | 107 of 110 pass; `append_overlap_five_jobs`, `combine_read_rate` and `combine_beside_decode_short` fail as known issues | all | `make test` |
 | top-level tests of faults, aborts, resets, written tail scales and shared prefixes for jobs queued behind full fetch slots, and of queued combines (15 tests, run one by one) | 12 pass; `combine_queue_full`, `combine_beside_decode_saturated_short` and `combine_read_rate_whole` fail as known issues | all | `make test` (part of its list) |
 | unit testbenches | 10 of 10 pass | all | `make unit` |
-| soak, `dv/tests/cases/soak.list` (80 lines), last run before the append slots were freed early | 29 lines decided, all passing; seed 16 on the ROWS=32 build failed in the run before that | all | `make soak` (part of its list) |
+| soak, `dv/tests/cases/soak.list` (80 lines) | 68 lines run, 65 pass, 1 fails (seed 16 on ROWS=32), 14 not decided (seeds 23 and 28 on ROWS=32 stopped unfinished, seeds 29 to 40 on ROWS=32 not run) | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached; the tracker proofs rerun with 7 read checks | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
@@ -263,8 +263,7 @@ before.
   bursts per port while the hub waits, which the round robin of `doc/interface.rst`
   (Combining partitions) does not allow, the same test ran without an R-channel hold
   and with the same outputs. `combine_beside_decode`
-  (`make perf`) and `soak_random` seed 16 (`make soak`) have not been run with the new
-  combiner.
+  (`make perf`) has not been run with the new combiner.
 - Sustained read rate misses both targets. The decode batch reaches 0.797 tokens per
   cycle against 0.90 (0.829 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
@@ -338,9 +337,27 @@ before.
   are timed at 32 rows only through row models, not flat. Both top builds, the fetch
   unit and the write-back unit were run before the latest changes to their RTL and
   have not been rerun. Only setup is checked before placement.
-- The soak was last run before the append slots were freed early: 29 of the 80 lines
-  of `soak.list` decided in that run, all passing, with seed 1 on ROWS=32 stopped by
-  the wall-clock limit on the loaded machine. Seed 16 had not been decided.
+- `soak_random` seed 16 fails on the ROWS=32 build (`make soak`) at cycle 991,315.
+  Descriptor 27 (sequence 19, KV head 1, L = 23, n = 3, append set, two partitions
+  of 16 tokens) is given a read error on one of its Q lines. Its record has status
+  READ_ERROR, as the reference model has, but its append-committed bit is 0 where
+  the model gives 1. The model runs a job's append before it reads Q, so it always
+  commits the append of a job whose Q read fails. The specification (Appends) fails
+  the append when the job fails before the append has reserved its tracker entries,
+  so a bit of 0 with no append write is also correct when the Q error comes first,
+  and the test accepts only the model's outcome. In that run 16 of the 17 append
+  jobs had a quantized token ready, and descriptor 27 is the only append job with a
+  fault, which fits an append that failed before its reservation. Whether descriptor
+  27 wrote any appended line was not checked. The earlier stop of this seed, with the
+  descriptor ring full for 200,000 cycles, did not recur. The run took 5,086 s, and a
+  first run of the seed was stopped unfinished by the harness's limit of 3,600 s on
+  the loaded machine.
+- The soak was run on the present RTL for two and a half hours, three processes at a
+  time on the shared machine. All 40 lines of the ROWS=8 build passed, in 12 s to
+  653 s each. On the ROWS=32 build 25 lines passed, in 6 s to 2,249 s each, and
+  seed 16 failed (above). Seeds 23 and 28 on ROWS=32 were stopped unfinished at the
+  end of the run, after about 1,330 s and 200 s, and seeds 29 to 40 on ROWS=32 were
+  not run.
 - Progress of the write tracker and the reorder buffer is proved only under an
   assumed bound on their environment: every tracker entry is freed or released, and
   every reorder burst ends and is released, within a bound of at most 1,023 cycles
