@@ -391,9 +391,5 @@ that it allows, as follows.
 The counters of jobs done, jobs failed, read errors, write errors and saturations
 must equal the totals of the records, and ``CPL_PROD`` the number of jobs.
 
-47 of the 80 lines were run, two or three processes at a
-time on the shared 8-core machine: seeds 1 to 20 and 22 on both builds, seed 21 on
-the ROWS=8 build and seeds 35 and 36 on both builds. A run took from 2 seconds to
-17 minutes. 46 passed. Seed 16 failed on the ROWS=32 build, because the descriptor
-ring stayed full for 200,000 cycles while the block read only scratch partials (a
-known issue in the README). The other 33 lines were not run.
+The lines run in the latest soak, their results and the reason for each failing
+seed are given in the README (Measured results and Known issues).
