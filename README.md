@@ -337,21 +337,22 @@ before.
   are timed at 32 rows only through row models, not flat. Both top builds, the fetch
   unit and the write-back unit were run before the latest changes to their RTL and
   have not been rerun. Only setup is checked before placement.
-- `soak_random` seed 16 fails on the ROWS=32 build (`make soak`) at cycle 991,315.
-  Descriptor 27 (sequence 19, KV head 1, L = 23, n = 3, append set, two partitions
-  of 16 tokens) is given a read error on one of its Q lines. Its record has status
-  READ_ERROR, as the reference model has, but its append-committed bit is 0 where
-  the model gives 1. The model runs a job's append before it reads Q, so it always
-  commits the append of a job whose Q read fails. The specification (Appends) fails
-  the append when the job fails before the append has reserved its tracker entries,
-  so a bit of 0 with no append write is also correct when the Q error comes first,
-  and the test accepts only the model's outcome. In that run 16 of the 17 append
-  jobs had a quantized token ready, and descriptor 27 is the only append job with a
-  fault, which fits an append that failed before its reservation. Whether descriptor
-  27 wrote any appended line was not checked. The earlier stop of this seed, with the
-  descriptor ring full for 200,000 cycles, did not recur. The run took 5,086 s, and a
-  first run of the seed was stopped unfinished by the harness's limit of 3,600 s on
-  the loaded machine.
+- `soak_random` seed 16 fails on the ROWS=32 build (`make soak`) at cycle 991,315,
+  and a second run failed in the same way. Descriptor 27 (sequence 19, KV head 1,
+  L = 23, n = 3, append set, two partitions of 16 tokens) is given a read error on
+  one of its Q lines. Its record has status READ_ERROR, as the reference model has,
+  but its append-committed bit is 0 where the model gives 1. No append write burst
+  of the run reached its lines (positions 20 to 22 of KV head 1). The model runs a
+  job's append before it reads Q, so it always commits the append of a job whose Q
+  read fails. The specification (Appends) fails the append instead when the job
+  fails before the append has reserved its tracker entries, and a bit of 0 with no
+  append write is the outcome of that order. The test accepts only the model's bit
+  where the specification leaves the outcome to timing, so the fault is most likely
+  in the test. Whether the block took the Q error before the reservation was not
+  checked.
+  The earlier stop of this seed, with the descriptor ring full for 200,000 cycles,
+  did not recur. A run takes about 5,000 s on the loaded machine, and a first run
+  of the seed was stopped unfinished by the harness's limit of 3,600 s.
 - The soak was run on the present RTL for two and a half hours, three processes at a
   time on the shared machine. All 40 lines of the ROWS=8 build passed, in 12 s to
   653 s each. On the ROWS=32 build 25 lines passed, in 6 s to 2,249 s each, and
