@@ -265,11 +265,17 @@ before.
 ## Known issues
 
 - `soak_random` seed 16 on the ROWS=32 build fails. It no longer stalls: the run
-  completes all 28 jobs in 991,315 cycles, but job 27 reports append-committed 0
-  where the reference model expects 1. The cause has not been traced. The same seed passes on the ROWS=8
-  build. In the `make soak` run this line reached the one-hour wall-clock limit on a
-  machine at a load average above 20, and the result above is from a rerun without
-  the limit. ROWS=32 seeds 23 and 28 to 40 were not decided in the latest run.
+  completes all 28 jobs in 991,315 cycles, and a repeat gives the same log. Job 27
+  (sequence 19, n = 3, append set, with a read error planted on one Q line) ends
+  with READ_ERROR as the model does, but reports append-committed 0 where the model
+  expects 1, and none of its append lines was written. The reference model always
+  runs a job's append before its Q read, while `doc/interface.rst` (Appends) lets a
+  job that fails before its append has reserved its tracker entries fail the append
+  too, so the test most likely takes an outcome that depends on timing from the
+  model. Whether the block's Q error came before the reservation was not checked.
+  The same seed passes on the ROWS=8 build. In the `make soak` run this line reached
+  the one-hour wall-clock limit at a load average above 20, and the result above is
+  from reruns without the limit. ROWS=32 seeds 23 and 28 to 40 were not decided.
 - `combine_beside_decode` (`make perf`) has not been measured: it was started twice
   and stopped unfinished, so the decode rate beside a long combine is known only from
   the shorter `combine_beside_decode_short`, where batch records keep coming during
