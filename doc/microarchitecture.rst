@@ -1149,7 +1149,8 @@ Measured rates
 The read rate is measured as :doc:`interface` defines it, by the perf tests of
 ``make perf`` (``dv/tests/cases/perf.list``). Every job of these runs reads its
 source token, writes it and takes it by bypass. The figures of this section were
-taken on the design as this chapter describes it, each test once on its own seed.
+taken on the design as this chapter describes it, each test once with its fixed
+seed.
 
 .. list-table:: Read rate, tokens per cycle
    :header-rows: 1
@@ -1193,8 +1194,9 @@ taken on the design as this chapter describes it, each test once on its own seed
      - ``perf_short_jobs_n4_64``
 
 The R channels of the four ports, summed, spent their cycles as follows. Idle
-cycles are split by the fetch account state. States 7 (tracker) and 9 (no report)
-had no idle cycle in any run, and no R-channel cycle was held (``rready`` low).
+cycles are split by the fetch account state. State 7 (tracker) had no idle cycle in
+any run, every idle cycle had a report, and no R-channel cycle was held (``rready``
+low).
 
 .. list-table:: R-channel cycles and idle cycles by state, decode batch
    :header-rows: 1
