@@ -47,7 +47,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 - Four read ports with KV and metadata queues (KV guaranteed 4 of 8 bursts), a
   metadata hub that spreads every stream over the ports, write-tracker checks of
   every checked read and KV burst before its port queue, 256-beat reorder buffers
-  per port whose slots are reused while their last rows are read, and
+  per port, whose slots take their next burst only once the old rows are read, so
+  no R channel ever waits, and
   token-ordered K and V streams with credits that take appended tokens from the
   bypass port. Read errors, faults and aborts end the partition with a kill token.
 - Append path: block-table and source reads, page scales of opened pages
@@ -70,11 +71,10 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 107 of 110 pass; `append_overlap_five_jobs`, `combine_read_rate` and `combine_beside_decode_short` fail as known issues | all | `make test` |
-| top-level tests of faults, aborts, resets, written tail scales and shared prefixes for jobs queued behind full fetch slots, and of queued combines (15 tests, run one by one) | 12 pass; `combine_queue_full`, `combine_beside_decode_saturated_short` and `combine_read_rate_whole` fail as known issues | all | `make test` (part of its list) |
-| unit testbenches | 10 of 10 pass | all | `make unit` |
-| soak, `dv/tests/cases/soak.list` (80 lines), last run before the append slots were freed early | 29 lines decided, all passing; seed 16 on the ROWS=32 build failed in the run before that | all | `make soak` (part of its list) |
-| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached; the tracker proofs rerun with 7 read checks | proved | `make formal` |
+| top-level tests, CI list | 129 of 131 pass; `append_overlap_five_jobs` and `scale_extremes` fail as known issues | all | `make test` |
+| unit testbenches | 11 of 11 pass | all | `make unit` |
+| soak, `dv/tests/cases/soak.list` (80 lines) | 66 lines decided: all 40 ROWS=8 lines and 25 ROWS=32 lines pass, seed 16 on ROWS=32 fails (see Known issues); ROWS=32 seeds 23 and 28 to 40 not decided | all | `make soak` (part of its list) |
+| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
@@ -91,15 +91,15 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
-| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.747 beats per cycle with interleaved returns; whole-burst returns not run at the top level | 1.5 | `combine_read_rate` in `make test` |
+| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
-| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 1.111 beats per cycle, batch at 0.316 tokens per cycle, 47 batch records during the combine | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | not measured | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
+| decode batch beside a job of 120 partitions and 32 rows that combines | not measured: started twice and stopped unfinished | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | before that rewrite 32 killed, 4 proved equivalent by eqy, none waived; not rerun since | at most 2 waived in the whole table | `make mutants` |
-| line and branch coverage of `rtl/` | lines 99.8% (1270 of 1273), branches 99.5% (1470 of 1478), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
+| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | 29 killed (M11 now by `unit-qload`), 3 proved equivalent by eqy (M13, M25, M27), none waived; the proofs of M13 and M25 reached the 900-second limit of the mutant script in one run at a load average above 20 | at most 2 waived in the whole table | `make mutants` |
+| line and branch coverage of `rtl/` | lines 99.8% (1324 of 1326), branches 99.4% (1574 of 1584), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
@@ -117,9 +117,9 @@ pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV 
 score arrays and the top are built with their rows as black boxes that carry a
 timing model of the row's own build, so paths into and out of the rows are timed,
 and their full-size counts add the row build once per row (`doc/synthesis.rst`).
-Every build below except the flat top is one target of `make synth`, and none of
-them has a path with negative slack. The top has not been synthesized at 32 rows
-(see Known issues).
+Every build below except the flat top is one target of `make synth`. The write-back
+unit has paths with negative slack (see Known issues), and no other unit build has
+one. The top has not been synthesized at 32 rows (see Known issues).
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
@@ -129,16 +129,16 @@ them has a path with negative slack. The top has not been synthesized at 32 rows
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
-| write-back `bza_wb`, 32 rows | 785,546 | 96,917 | 0 | +1.45 ns | `make synth-wb` |
-| fetch `bza_fetch` | 144,820 | 46,331 | 96 | +1.24 ns | `make synth-fetch` |
+| write-back `bza_wb`, 32 rows | 929,341 | 133,008 | 67 | -1.12 ns | `make synth-wb` |
+| fetch `bza_fetch` | 138,457 | 45,500 | 96 | +1.15 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
-| scheduler `bza_sched` | 60,938 | 7,756 | 0 | +1.44 ns | `make synth-sched` |
-| walker `bza_walker` | 54,759 | 9,686 | 8 | +1.33 ns | `make synth-walk` |
+| scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
+| walker `bza_walker` | 88,707 | 14,227 | 8 | +1.16 ns | `make synth-walk` |
 | append path `bza_append` | 390,986 | 50,772 | 8 | +0.73 ns | `make synth-append` |
-| write tracker `bza_tracker` | 94,536 | 10,336 | 0 | +1.37 ns | `make synth-tracker` |
+| write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,747,746 + 2 PV and 2 score rows = 3,491,064 | 446,079 | 120 | +0.70 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,030,967 | 3,521,687 | 128 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,206,998 | 3,562,606 | 195 | | sum of the unit rows above |
 
 Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
 constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
@@ -169,6 +169,7 @@ those of the builds that drive the top's ports must also be low in reset
 | PV accumulator lane `bza_pv_lanes`, one of 128 in a row | 5,606 | 650 | 0 | +1.249 ns | +0.034 ns | +1.872 ns | +0.034 ns | no control output | `make pnr-pv-lane` |
 | score sign count `bza_csa_tree`, 128 terms of 8 bits | 7,411 | 797 | 0 | +0.693 ns | +0.215 ns | +1.295 ns | +0.157 ns | no control output | `make pnr-score-count` |
 | descriptor fetch `bza_desc_fetch` | 8,726 | 1,218 | 0 | +1.007 ns | +0.055 ns | +1.460 ns | +0.046 ns | pass, 7 outputs | `make pnr-front-desc` |
+| softmax scale multiplier `bza_mul_add`, 32 x 24 bits, one lane of 32 | 7,796 | 874 | 0 | +1.249 ns | +0.033 ns | +1.869 ns | +0.039 ns | no control output | `make pnr-softmax-scale` |
 
 ## Layout
 
@@ -242,8 +243,13 @@ and test, and counts only if the test passes.
 | with coverage: 8 cores, other jobs at a load average of 6 to 17 | failed at the coverage report, see below | 25 min 28 s |
 | with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), every other process held off those cores | passed | 74 min 24 s |
 | with coverage: 8 cores, no other jobs, the same RTL without the 15 tests of queued jobs and combines | passed | 28 min 17 s |
+| with coverage: 8 cores, the present RTL and tests without `scale_extremes`, with a model compile and two short tests beside it (load average about 12) | passed | 34 min 27 s |
 
-The limits are 30 minutes on 8 cores and 90 minutes on two cores. In the run with
+The limits are 30 minutes on 8 cores and 90 minutes on two cores. The present tree
+has not been timed on an idle machine or on two cores, and its one 8-core run, with
+other work beside it, took 34 min 27 s, over the 8-core limit. The combine tests added
+since the earlier runs (`combine_n4_writes`, `combine_read_rate_whole` and the long
+combines, 5 to 7 minutes each on the ROWS=32 model) account for most of the growth. In the run with
 coverage every test, unit testbench, proof and mutant passed, and the coverage report
 refused the empty data file of `axi_mem_return_policies`, which builds no model. The
 harness now marks such a test in its log and the report leaves it out. That report,
@@ -255,18 +261,17 @@ before.
 
 ## Known issues
 
-- `numerics_positive` fails since the combiner was rebuilt. Its outputs are unchanged
-  (max 0.50 ulp, split against unsplit 0 ulp), but the harness finds the R channel of
-  port 3 and then of port 0 held (`rready` low) for its limit of 256 cycles, at cycles
-  37,925 and 46,781. The cause has not been traced signal by signal. The likely chain
-  is that the combiner's metadata bursts, which take turns with the hub's on every
-  port, slow the scale-pair and Q reads of the jobs computing beside it, so that the
-  token merge reaches the old rows of a reused reorder slot later. The test passed with the one-beat combiner. With the combiner held to two
-  bursts per port while the hub waits, which the round robin of `doc/interface.rst`
-  (Combining partitions) does not allow, the same test ran without an R-channel hold
-  and with the same outputs. `combine_beside_decode`
-  (`make perf`) and `soak_random` seed 16 (`make soak`) have not been run with the new
-  combiner.
+- `soak_random` seed 16 on the ROWS=32 build fails. It no longer stalls: the run
+  completes all 28 jobs in 991,315 cycles, but job 27 reports append-committed 0
+  where the reference model expects 1. The cause has not been traced. The same seed passes on the ROWS=8
+  build. In the `make soak` run this line reached the one-hour wall-clock limit on a
+  machine at a load average above 20, and the result above is from a rerun without
+  the limit. ROWS=32 seeds 23 and 28 to 40 were not decided in the latest run.
+- `combine_beside_decode` (`make perf`) has not been measured: it was started twice
+  and stopped unfinished, so the decode rate beside a long combine is known only from
+  the shorter `combine_beside_decode_short`, where batch records keep coming during
+  the combine (57 records, at most 2,614 cycles apart) and the combine reads at 0.990
+  beats per cycle beside the batch, against 1.755 alone.
 - Sustained read rate misses both targets. The decode batch reaches 0.772 tokens per
   cycle against 0.90 (0.839 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
@@ -284,28 +289,35 @@ before.
   and metadata reads of a 128-token job leave a ceiling of 0.67 under the memory
   model. `doc/microarchitecture.rst` (Performance) gives the account of each run. The
   perf tests are in `dv/tests/cases/known_issues.list`.
-- A read port holds its R channel while a KV beat waits for the old rows of its
-  reorder slot to be read (`rready` low), and the length of that hold depends on how
-  soon the token merge reaches those rows. The merge can in turn wait for scale pairs
-  and Q beats, which arrive on the same four R channels. When metadata reads were
-  slowed by more metadata traffic (a faster combine, or Q read in 32-beat bursts, in
-  designs that were tried and not kept), `numerics_zero_mean`, `numerics_positive`
-  and `random_mix_split` found a channel held for the harness limit of 256 cycles.
-  No bound on the hold is proved, and the present design passes these tests only with
-  its present metadata load.
+- The specification does not say whether `bready` is asserted in every cycle. The harness
+  counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
+  from reset to the first write and at times later while responses are still in their
+  latency, but never while `bvalid` is high.
+- `scale_extremes` fails: a job whose second page has a K scale of 0x44DFE13B and a V
+  scale of 0x08CCB753 ends OK with one output element written as 0x4044 (3.06) where the
+  model writes +0. The same kind of difference, an output of a few units against +0 in
+  the model and in float64 attention, was seen in short jobs whose last page had a scale
+  word left at random memory contents. The cause has not been traced.
+- The write-back unit misses timing before placement (`make synth-wb`): worst slack
+  -1.12 ns at 3.0 ns, total -237.9 ns over 259 endpoints, 247 of them in the
+  combiner's region buffer (`u_comb.u_buf`, from the copy of the read order `order_rd`
+  to the received-beat flags `received`) and 12 in its read engine. The combiner was
+  rebuilt as a background engine after the previous synthesis of the unit, and its
+  buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
+  rebuilt combiner.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
   reservation then take longer than the first job needs to reach its first output
   write. `append_slots_recycled` shows four jobs overlapping with every slot freed
   before its job ends.
-- Layout (`make pnr`) has routed 15 of its 32 builds, all passing, and `make pnr` has
-  not run as a whole. `append-write` and `softmax-scale` were still in routing when
-  these figures were taken. `append-read`, `append-rsv`, `tracker`, `fetch-issue`,
-  `fetch-merge`, `softmax-exp2` and `score-tree` have not been run. The walker,
-  scheduler and write-back builds (`walk-prefetch`, `walk-out`, `sched-queue`,
-  `sched-track`, `wb-ser`, `wb-wrq` and `wb-wr`) were left out of the latest run
-  because the RTL of those units was being changed at the time. `walk-xlate` and
+- Layout (`make pnr`) has routed 16 of its 35 builds, all passing, and `make pnr` has
+  not run as a whole. `append-write` and `append-read` were in routing when these
+  figures were taken. `append-rsv`, `tracker`, `fetch-issue`, `fetch-merge`,
+  `softmax-exp2` and `score-tree` have not been run, and neither have the builds of
+  the scheduler (`sched-queue`, `sched-track`, `sched-grant`), the walker
+  (`walk-prefetch`, `walk-out`) and the write-back unit (`wb-ser`, `wb-wrq`, `wb-wr`,
+  `wb-comb-read`, `wb-ready`), whose RTL changed after the earlier layouts. `walk-xlate` and
   `sched-issue` were routed on the earlier RTL of their units. Several builds stand
   for a unit at reduced parameters: the write tracker at 4 entries of 16, one lane or
   one row of the softmax, PV and score datapaths, and one of the read ports, reorder
@@ -334,12 +346,10 @@ before.
   boxed. The largest top synthesized is at 2 rows, flat (`make synth-top
   SYNTH_ROWS=2`, 95 minutes at 7.7 GB, and a timing report that needs more than
   11 GB) and with its rows boxed (`make synth-top-boxed`). The PV and score arrays
-  are timed at 32 rows only through row models, not flat. Both top builds, the fetch
-  unit and the write-back unit were run before the latest changes to their RTL and
-  have not been rerun. Only setup is checked before placement.
-- The soak was last run before the append slots were freed early: 29 of the 80 lines
-  of `soak.list` decided in that run, all passing, with seed 1 on ROWS=32 stopped by
-  the wall-clock limit on the loaded machine. Seed 16 had not been decided.
+  are timed at 32 rows only through row models, not flat. Both top builds were run
+  before the latest changes to the RTL of their units. Their rerun on the present RTL
+  (`make synth-top-boxed`) was stopped unfinished, and the attempt at 32 rows with
+  the rows boxed was not started. Only setup is checked before placement.
 - Progress of the write tracker and the reorder buffer is proved only under an
   assumed bound on their environment: every tracker entry is freed or released, and
   every reorder burst ends and is released, within a bound of at most 1,023 cycles
@@ -354,8 +364,6 @@ before.
   macro, because the token merge looks it up combinationally. The Murphi model of the
   append ordering and `doc/ordering_model.rst` still hold a bypass slot until the
   job's completion.
-- The eqy proof of mutant M11 is close to the 900-second limit of the mutant script
-  on a loaded machine, and exceeded it once under a load average above 20.
 - `bza_softmax` built on its own does not elaborate below 32 rows, because its
   interface ports keep the width of 32 rows, and `bza_wb`, `bza_wb_conv` and
   `bza_qload` do not elaborate at one row. Reduced builds take `bza_softmax_rows` as
