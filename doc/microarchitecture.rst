@@ -1151,10 +1151,10 @@ Measured rates
 ~~~~~~~~~~~~~~
 
 The read rate is measured as :doc:`interface` defines it, by the perf tests of
-``make perf`` (``dv/tests/cases/perf.list``). Every job of these runs reads its
-source token, writes it and takes it by bypass. The figures of this section were
-taken on the design as this chapter describes it, each test once with its fixed
-seed.
+``make perf`` (``dv/tests/cases/perf.list``). Every batch and short job of these
+runs reads its source token, writes it and takes it by bypass. The figures of this
+section were taken on the design as this chapter describes it, each test once with
+its fixed seed.
 
 .. list-table:: Read rate, tokens per cycle
    :header-rows: 1
@@ -1404,8 +1404,15 @@ The moving-maximum test (``perf_moving_max``, ROWS=8) takes 3,514 cycles with th
 row maximum fixed and 3,514 with it moving mid-page, so the move adds no fetch
 bubble.
 
-``combine_beside_decode``, the decode batch beside a job that combines, was still
-running when these figures were taken.
+The decode batch of ``combine_beside_decode`` (ROWS=32, 64 jobs of 1K to 8K tokens,
+partition length 4,096) reads 0.774 tokens per cycle alone and 0.704 beside a job of
+120 partitions and 32 rows that combines, 90.9% of the rate alone. The combine reads
+0.981 beats per cycle from cycle 69,167 to 135,730, and KV is read at 0.617 tokens
+per cycle meanwhile. Only 5 batch jobs complete in that time, and the longest
+stretch without a batch record is 38,494 cycles, so the test fails its limit of
+20,000. Batch jobs over 4,096 tokens are split, and their own combines start after
+the long one in the order of the ready list, which is the likely cause. It has not
+been traced.
 
 Fetch path alone
 ~~~~~~~~~~~~~~~~

@@ -94,7 +94,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
 | a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | not measured: started twice and stopped unfinished | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| decode batch of 1K to 8K tokens beside a job of 120 partitions and 32 rows that combines | 0.704 tokens per cycle against 0.774 alone (90.9%); the test fails because no batch job completes for 38,494 cycles during the combine, over its limit of 20,000 | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -267,11 +267,16 @@ before.
   build. In the `make soak` run this line reached the one-hour wall-clock limit on a
   machine at a load average above 20, and the result above is from a rerun without
   the limit. ROWS=32 seeds 23 and 28 to 40 were not decided in the latest run.
-- `combine_beside_decode` (`make perf`) has not been measured: it was started twice
-  and stopped unfinished, so the decode rate beside a long combine is known only from
-  the shorter `combine_beside_decode_short`, where batch records keep coming during
-  the combine (57 records, at most 2,614 cycles apart) and the combine reads at 0.990
-  beats per cycle beside the batch, against 1.755 alone.
+- `combine_beside_decode` (`make perf`) fails. Beside the combine the batch reads
+  0.704 tokens per cycle against 0.774 alone, 90.9% and so within the 10% target, but
+  only 5 batch jobs complete while the combine runs (cycles 69,167 to 135,730), and
+  the longest stretch without a batch record is 38,494 cycles, over the test's limit
+  of 20,000. The combine reads 0.981 beats per cycle beside the batch, and KV is read
+  at 0.617 tokens per cycle meanwhile. The cause has not been traced. The likely one
+  is that batch jobs over 4,096 tokens are split, and their own combines start only
+  after the long one, in the order of the ready list. The shorter
+  `combine_beside_decode_short`, whose jobs of 256 to 1,024 tokens are not split,
+  passes with 57 batch records during the combine, at most 2,614 cycles apart.
 - Sustained read rate misses both targets. The decode batch reaches 0.772 tokens per
   cycle against 0.90 (0.839 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
