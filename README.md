@@ -97,7 +97,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
 | a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | not measured: started twice and stopped unfinished | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| decode batch beside a job of 120 partitions and 32 rows that combines | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -276,11 +276,12 @@ before.
   The same seed passes on the ROWS=8 build. In the `make soak` run this line reached
   the one-hour wall-clock limit at a load average above 20, and the result above is
   from reruns without the limit. ROWS=32 seeds 23 and 28 to 40 were not decided.
-- `combine_beside_decode` (`make perf`) has not been measured: it was started twice
-  and stopped unfinished, so the decode rate beside a long combine is known only from
-  the shorter `combine_beside_decode_short`, where batch records keep coming during
-  the combine (57 records, at most 2,614 cycles apart) and the combine reads at 0.990
-  beats per cycle beside the batch, against 1.755 alone.
+- `combine_beside_decode` (`make perf`) meets its rate target (the batch at 0.704
+  tokens per cycle beside the combine against 0.774 alone) but fails its progress
+  check: only 5 batch jobs complete during the combine, with a gap of 38,494 cycles
+  against the test's limit of 20,000. The likely cause, not traced, is that batch
+  jobs over 4,096 tokens are split and their own combines queue behind the long
+  one. `combine_beside_decode_short`, whose jobs are not split, passes.
 - Sustained read rate misses both targets. The decode batch reaches 0.772 tokens per
   cycle against 0.90 (0.839 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
