@@ -138,38 +138,47 @@ Top level
 
 ``make synth-top-boxed`` synthesizes ``bza_top`` at ``SYNTH_ROWS`` rows (2 by
 default) with the PV and score rows boxed, from the same row builds. At 2 rows it
-has 1,747,746 cells and 251,858.0 um\ :sup:`2` outside the boxes, with 120 macros,
-and 3,491,064 cells and 446,079.3 um\ :sup:`2` with the four rows counted. The
-write-back unit (782,960 cells) and the append path (383,100 cells) are the largest
-units, and neither depends much on the row count. The worst path has +0.70 ns of
-slack and lies in the append path, from ``check_data`` of the read stage to
-``max_group``. Paths into the boxes have at least +1.77 ns and paths out of them
-at least +2.30 ns.
+has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macros,
+and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
+write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
+the largest units, and neither depends much on the row count. The worst path has
++0.20 ns of slack and is the path of the combiner's region buffer that fails in
+``make synth-wb`` (see Failing builds). Paths into the boxes have at least +1.77 ns
+and paths out of them at least +2.30 ns. This build and the rows that it boxes were
+run on the RTL of commit 4247796.
 
 ``make synth-top SYNTH_ROWS=2`` synthesizes the same top flat, rows included. It
 took 95 minutes at a peak of 7.7 GB and has 3,468,407 cells, 443,665.5 um\ :sup:`2`
-and 120 macros, 0.65% fewer cells than the boxed top with its rows counted. Its worst
-path is the same append-path path, with +0.70 ns of slack, and no endpoint has
-negative slack. Its timing report needs more than 11 GB of address space (a run
-under that limit stopped with an out-of-memory error) and passed under a 17 GB
-limit. The flat top and ``make synth-top-boxed`` were run before ``drain_valid_q``
-of ``bza_pv`` gave the free priority over the load and before the descriptor reader
-of the metadata hub took the error of its own beat (a 1-bit buffer beside the hub's
-data buffer). ``make synth-pv`` was rerun after the PV change, together with
-``make synth-pv-row`` for its row box, and gave the same cells, area and slack for
-the array and the row. ``make synth-top-boxed`` has not been rerun. A rerun of the
-flat top at 2 rows on the RTL of commit 97fa9ee, through the flow's synthesis step
-alone as ``make netlist-synth`` runs it, had been in Yosys for
-3 hours 11 minutes at a peak of 7.7 GB, on a machine with a load average of 20 to 30
-on 8 cores, and had mapped 140 modules with ABC (the last the write-back unit) when
-the figures of this page were recorded. Its cells, area and slack are therefore not yet known, and its timing
-report is not run by ``make netlist-synth``, because it needs more than the 9 GB
-that a build may take here.
+and 120 macros. Its worst path lies in the append path, from ``check_data`` of the
+read stage to ``max_group``, with +0.70 ns of slack, and no endpoint has negative
+slack. Its timing report needs more than 11 GB of address space (a run under that
+limit stopped with an out-of-memory error) and passed under a 17 GB limit. It was
+run on earlier RTL, before the combiner was rewritten, and has not been rerun. A
+rerun at 2 rows on the RTL of commit 97fa9ee, through the flow's synthesis step
+alone as ``make netlist-synth`` runs it, had been in Yosys for 3 hours 11 minutes at
+a peak of 7.7 GB, on a machine with a load average of 20 to 30 on 8 cores, and had
+mapped 140 modules with ABC (the last the write-back unit) when it was stopped. Its
+timing report is not run by ``make netlist-synth``, because it needs more than the
+9 GB that a build may take here.
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
-tracker) add up to 31,030,967 cells, 3,521,687 um\ :sup:`2` and 128 macros. Only the
-top-level write arbiter (2,197 cells in the 2-row top) is left out of that sum.
+tracker) add up to 31,206,998 cells, 3,562,606 um\ :sup:`2` and 195 macros. Only the
+top-level write arbiter (2,198 cells in the 2-row top) is left out of that sum.
+
+Failing builds
+--------------
+
+``make synth-wb`` fails on negative slack. Its worst path has -1.12 ns, and 259
+endpoints fail with a total of -237.9 ns, 247 of them in the region buffer of the
+combiner (``u_comb.u_buf``) and 12 in its read engine (``u_comb.u_read``). The path
+starts at a second register of ``order_rd[1]`` in the netlist (with the same D
+input), reads the head of the request order, selects that burst's beat count in ``received`` by its port and region,
+compares it with the read index, and ends at the beat counts of port 3, which the
+end of a burst clears. Before placement the gate that drives bit 0 of the head's
+region has a fan-out of 67 and no buffer, and it takes 2.06 ns, with 0.88 ns in the
+gate after it. In the 2-row top the mapper drove the same net with a stronger gate
+(1.05 ns), and the same path has +0.20 ns.
 
 Netlist checks
 --------------

@@ -134,9 +134,9 @@ one. The top has not been synthesized at 32 rows (see Known issues).
 | walker `bza_walker` | 88,707 | 14,227 | 8 | +1.16 ns | `make synth-walk` |
 | append path `bza_append` | 390,986 | 50,772 | 8 | +0.73 ns | `make synth-append` |
 | write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
-| top `bza_top`, 2 rows, rows boxed | 1,747,746 + 2 PV and 2 score rows = 3,491,064 | 446,079 | 120 | +0.70 ns | `make synth-top-boxed` |
+| top `bza_top`, 2 rows, rows boxed | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,197 cells at 2 rows) | 31,206,998 | 3,562,606 | 195 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,206,998 | 3,562,606 | 195 | | sum of the unit rows above |
 
 Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
 constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
