@@ -305,6 +305,11 @@ routed netlist.
      - 7
      - pass
      - ``make pnr-xreset-front-desc``
+   * - append writer ``bza_append_write``
+     - 620
+     - 7
+     - pass
+     - ``make pnr-xreset-append-write``
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
@@ -767,30 +772,40 @@ Results
      - +0.039 (0.000)
      - 0
      - 0
+   * - ``make pnr-append-write``
+     - 10,414
+     - 1043.4
+     - 0
+     - +0.722 (0.000)
+     - +0.093 (0.000)
+     - +1.290 (0.000)
+     - +0.053 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
-build in the table passed. The largest peak memory of a step was 4.1 GB, in the
-detailed routing of ``pnr-fetch-reorder``.
+build in the table passed. The largest peak memory of a step was 5.5 GB, in the
+detailed routing of ``pnr-append-write``.
 
-The first seven builds of the table were run one by one with ``make pnr-<build>``,
-two at a time with three threads each, on a shared 8-core machine whose load average
-was mostly between 18 and 38. The detailed router took most of the time, about 75
-minutes for the 16 macros of the reorder buffer and about 90 minutes for the whole
-query loader. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left
-and has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
+The first seven builds of the table were run one by one with ``make pnr-<build>``, two
+at a time with three threads each, on a shared 8-core machine whose load average was
+mostly between 18 and 38. The detailed router took most of the time, about 75 minutes
+for the 16 macros of the reorder buffer and about 90 minutes for the whole query
+loader. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left and
+has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
 ``pnr-front-irq`` with the same figures, were run in a later session, smallest first,
 two at a time with two threads each (``NUM_CORES=2``) on six cores at a load average
 of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 46
-minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in
-the detailed routing of ``pnr-front-desc``. The layout of
-``pnr-softmax-scale`` was run in a third session, in the same way, after a check
-that every build still elaborates on its RTL. Of the 35 builds in ``PNR_BUILDS``, the
-16 in the table were run to the end. ``pnr-append-write`` and ``pnr-append-read``
-were in routing when these figures were taken, and ``pnr-append-rsv``,
-``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``, ``pnr-softmax-exp2``,
-``pnr-score-tree`` and the scheduler, walker and write-back builds other than
-``pnr-walk-xlate`` and ``pnr-sched-issue`` have not been run. Those two were routed
-on the earlier RTL of their units. ``make pnr`` has therefore not been run as a
-whole, and the write tracker, the write-back unit and the score dot-product tree
-have no routed build yet.
+minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in the
+detailed routing of ``pnr-front-desc``. The layout of ``pnr-softmax-scale`` was run in
+a third session, in the same way, after a check that every build still elaborates on
+its RTL. Of the 35 builds in ``PNR_BUILDS``, the 17 in the table were run to the end.
+``pnr-sched-grant``, ``pnr-append-read`` and ``pnr-append-rsv`` were in layout when
+these figures were taken. ``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
+``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-wb-ser``, ``pnr-walk-prefetch``,
+``pnr-sched-track``, ``pnr-wb-wrq``, ``pnr-walk-out``, ``pnr-sched-queue``,
+``pnr-wb-wr``, ``pnr-wb-comb-read`` and ``pnr-wb-ready`` had not been started.
+``pnr-walk-xlate`` and ``pnr-sched-issue`` were routed on the earlier RTL of their
+units. ``make pnr`` has therefore not been run as a whole, and the write tracker, the
+write-back unit and the score dot-product tree have no routed build yet.
