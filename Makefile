@@ -414,6 +414,8 @@ PNR_tracker_XRESET_CONTROLS := hold
 PNR_append-write_XRESET_CONTROLS := hold
 PNR_fetch-issue_XRESET_CONTROLS := hold
 PNR_append-div_XRESET_CONTROLS := start done
+# full is the grant queue's answer to the issue stage
+PNR_sched-grant_XRESET_CONTROLS := full
 # these drive ports of the top, so their outputs must also be low in reset
 PNR_XRESET_LOW := fetch-rdport front-regs front-irq
 PNR_XRESET_BUILDS ?= $(filter-out append-lane front-stats softmax-sum score-count pv-lane \

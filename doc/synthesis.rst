@@ -264,8 +264,9 @@ other input is X. A strobe with another name is added to the list of its build
 the interrupt unit, so it is checked as an output of ``pnr-front-regs`` and held low
 as an input of ``pnr-front-irq``. The write tracker's ``hold`` answers a check, so it
 is checked on ``pnr-tracker`` and held low on ``pnr-append-write`` and
-``pnr-fetch-issue``, and the divider's ``start`` and ``done`` are added to
-``pnr-append-div``. The read port, the register file and the interrupt unit drive
+``pnr-fetch-issue``. The divider's ``start`` and ``done`` are added to
+``pnr-append-div``, and the grant queue's ``full``, which holds back the issue
+stage, to ``pnr-sched-grant``. The read port, the register file and the interrupt unit drive
 ports of the top, so their checked outputs must also be low from the first edge in
 reset (``PNR_XRESET_LOW``). ``make pnr-xreset`` runs every build of ``PNR_BUILDS``
 except the datapath builds, which have no such port, and fails on a build without a
@@ -310,6 +311,11 @@ routed netlist.
      - 7
      - pass
      - ``make pnr-xreset-append-write``
+   * - scheduler grant queue ``bza_sched_grant``
+     - 536
+     - 5
+     - pass
+     - ``make pnr-xreset-sched-grant``
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
@@ -443,6 +449,10 @@ design, the two arrays and ``bza_top`` are not laid out.
      - ``pnr-sched-track``
      - ``bza_sched_track``
      - 15,190
+   * - 
+     - ``pnr-sched-grant``
+     - ``bza_sched_grant``, ``RESERVE_AT_ISSUE`` 0
+     - 14,759
    * - walker
      - ``pnr-walk-prefetch``
      - ``bza_walk_prefetch``
@@ -588,7 +598,7 @@ under about 40,000 cells without an RTL change.
      - laid out as its exponent, running-sum and scale sub-modules instead
    * - scheduler ``bza_sched``
      - 40,855 at a queue depth of 4
-     - laid out as its three sub-modules at full size instead
+     - laid out as its four sub-modules at full size instead
 
 The logic of each unit's own module outside its sub-modules (the wiring and arbitration
 of ``bza_fetch``, ``bza_walker``, ``bza_front``, ``bza_append`` and ``bza_wb``) is not
@@ -782,6 +792,16 @@ Results
      - +0.053 (0.000)
      - 0
      - 0
+   * - ``make pnr-sched-grant``
+     - 15,466
+     - 2180.9
+     - 0
+     - +1.339 (0.000)
+     - +0.068 (0.000)
+     - +1.672 (0.000)
+     - +0.052 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
@@ -800,9 +820,9 @@ of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 4
 minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in the
 detailed routing of ``pnr-front-desc``. The layout of ``pnr-softmax-scale`` was run in
 a third session, in the same way, after a check that every build still elaborates on
-its RTL. Of the 35 builds in ``PNR_BUILDS``, the 17 in the table were run to the end.
-``pnr-sched-grant``, ``pnr-append-read`` and ``pnr-append-rsv`` were in layout when
-these figures were taken. ``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
+its RTL. Of the 35 builds in ``PNR_BUILDS``, the 18 in the table were run to the end.
+``pnr-append-read`` and ``pnr-append-rsv`` were in layout when these figures were
+taken. ``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
 ``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-wb-ser``, ``pnr-walk-prefetch``,
 ``pnr-sched-track``, ``pnr-wb-wrq``, ``pnr-walk-out``, ``pnr-sched-queue``,
 ``pnr-wb-wr``, ``pnr-wb-comb-read`` and ``pnr-wb-ready`` had not been started.
