@@ -138,38 +138,47 @@ Top level
 
 ``make synth-top-boxed`` synthesizes ``bza_top`` at ``SYNTH_ROWS`` rows (2 by
 default) with the PV and score rows boxed, from the same row builds. At 2 rows it
-has 1,747,746 cells and 251,858.0 um\ :sup:`2` outside the boxes, with 120 macros,
-and 3,491,064 cells and 446,079.3 um\ :sup:`2` with the four rows counted. The
-write-back unit (782,960 cells) and the append path (383,100 cells) are the largest
-units, and neither depends much on the row count. The worst path has +0.70 ns of
-slack and lies in the append path, from ``check_data`` of the read stage to
-``max_group``. Paths into the boxes have at least +1.77 ns and paths out of them
-at least +2.30 ns.
+has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macros,
+and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
+write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
+the largest units, and neither depends much on the row count. The worst path has
++0.20 ns of slack and is the path of the combiner's region buffer that fails in
+``make synth-wb`` (see Failing builds). Paths into the boxes have at least +1.77 ns
+and paths out of them at least +2.30 ns. This build and the rows that it boxes were
+run on the RTL of commit 4247796.
 
 ``make synth-top SYNTH_ROWS=2`` synthesizes the same top flat, rows included. It
 took 95 minutes at a peak of 7.7 GB and has 3,468,407 cells, 443,665.5 um\ :sup:`2`
-and 120 macros, 0.65% fewer cells than the boxed top with its rows counted. Its worst
-path is the same append-path path, with +0.70 ns of slack, and no endpoint has
-negative slack. Its timing report needs more than 11 GB of address space (a run
-under that limit stopped with an out-of-memory error) and passed under a 17 GB
-limit. The flat top and ``make synth-top-boxed`` were run before ``drain_valid_q``
-of ``bza_pv`` gave the free priority over the load and before the descriptor reader
-of the metadata hub took the error of its own beat (a 1-bit buffer beside the hub's
-data buffer). ``make synth-pv`` was rerun after the PV change, together with
-``make synth-pv-row`` for its row box, and gave the same cells, area and slack for
-the array and the row. ``make synth-top-boxed`` has not been rerun. A rerun of the
-flat top at 2 rows on the RTL of commit 97fa9ee, through the flow's synthesis step
-alone as ``make netlist-synth`` runs it, had been in Yosys for
-3 hours 11 minutes at a peak of 7.7 GB, on a machine with a load average of 20 to 30
-on 8 cores, and had mapped 140 modules with ABC (the last the write-back unit) when
-the figures of this page were recorded. Its cells, area and slack are therefore not yet known, and its timing
-report is not run by ``make netlist-synth``, because it needs more than the 9 GB
-that a build may take here.
+and 120 macros. Its worst path lies in the append path, from ``check_data`` of the
+read stage to ``max_group``, with +0.70 ns of slack, and no endpoint has negative
+slack. Its timing report needs more than 11 GB of address space (a run under that
+limit stopped with an out-of-memory error) and passed under a 17 GB limit. It was
+run on earlier RTL, before the combiner was rewritten, and has not been rerun. A
+rerun at 2 rows on the RTL of commit 97fa9ee, through the flow's synthesis step
+alone as ``make netlist-synth`` runs it, had been in Yosys for 3 hours 11 minutes at
+a peak of 7.7 GB, on a machine with a load average of 20 to 30 on 8 cores, and had
+mapped 140 modules with ABC (the last the write-back unit) when it was stopped. Its
+timing report is not run by ``make netlist-synth``, because it needs more than the
+9 GB that a build may take here.
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
-tracker) add up to 31,030,967 cells, 3,521,687 um\ :sup:`2` and 128 macros. Only the
-top-level write arbiter (2,197 cells in the 2-row top) is left out of that sum.
+tracker) add up to 31,206,998 cells, 3,562,606 um\ :sup:`2` and 195 macros. Only the
+top-level write arbiter (2,198 cells in the 2-row top) is left out of that sum.
+
+Failing builds
+--------------
+
+``make synth-wb`` fails on negative slack. Its worst path has -1.12 ns, and 259
+endpoints fail with a total of -237.9 ns, 247 of them in the region buffer of the
+combiner (``u_comb.u_buf``) and 12 in its read engine (``u_comb.u_read``). The path
+starts at a second register of ``order_rd[1]`` in the netlist (with the same D
+input), reads the head of the request order, selects that burst's beat count in ``received`` by its port and region,
+compares it with the read index, and ends at the beat counts of port 3, which the
+end of a burst clears. Before placement the gate that drives bit 0 of the head's
+region has a fan-out of 67 and no buffer, and it takes 2.06 ns, with 0.88 ns in the
+gate after it. In the 2-row top the mapper drove the same net with a stronger gate
+(1.05 ns), and the same path has +0.20 ns.
 
 Netlist checks
 --------------
@@ -264,8 +273,9 @@ other input is X. A strobe with another name is added to the list of its build
 the interrupt unit, so it is checked as an output of ``pnr-front-regs`` and held low
 as an input of ``pnr-front-irq``. The write tracker's ``hold`` answers a check, so it
 is checked on ``pnr-tracker`` and held low on ``pnr-append-write`` and
-``pnr-fetch-issue``, and the divider's ``start`` and ``done`` are added to
-``pnr-append-div``. The read port, the register file and the interrupt unit drive
+``pnr-fetch-issue``. The divider's ``start`` and ``done`` are added to
+``pnr-append-div``, and the grant queue's ``full``, which holds back the issue
+stage, to ``pnr-sched-grant``. The read port, the register file and the interrupt unit drive
 ports of the top, so their checked outputs must also be low from the first edge in
 reset (``PNR_XRESET_LOW``). ``make pnr-xreset`` runs every build of ``PNR_BUILDS``
 except the datapath builds, which have no such port, and fails on a build without a
@@ -305,6 +315,16 @@ routed netlist.
      - 7
      - pass
      - ``make pnr-xreset-front-desc``
+   * - append writer ``bza_append_write``
+     - 620
+     - 7
+     - pass
+     - ``make pnr-xreset-append-write``
+   * - scheduler grant queue ``bza_sched_grant``
+     - 536
+     - 5
+     - pass
+     - ``make pnr-xreset-sched-grant``
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
@@ -438,6 +458,10 @@ design, the two arrays and ``bza_top`` are not laid out.
      - ``pnr-sched-track``
      - ``bza_sched_track``
      - 15,190
+   * - 
+     - ``pnr-sched-grant``
+     - ``bza_sched_grant``, ``RESERVE_AT_ISSUE`` 0
+     - 14,759
    * - walker
      - ``pnr-walk-prefetch``
      - ``bza_walk_prefetch``
@@ -583,7 +607,7 @@ under about 40,000 cells without an RTL change.
      - laid out as its exponent, running-sum and scale sub-modules instead
    * - scheduler ``bza_sched``
      - 40,855 at a queue depth of 4
-     - laid out as its three sub-modules at full size instead
+     - laid out as its four sub-modules at full size instead
 
 The logic of each unit's own module outside its sub-modules (the wiring and arbitration
 of ``bza_fetch``, ``bza_walker``, ``bza_front``, ``bza_append`` and ``bza_wb``) is not
@@ -757,29 +781,60 @@ Results
      - +0.046 (0.000)
      - 0
      - 0
+   * - ``make pnr-softmax-scale``
+     - 7,796
+     - 873.5
+     - 0
+     - +1.249 (0.000)
+     - +0.033 (0.000)
+     - +1.869 (0.000)
+     - +0.039 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-append-write``
+     - 10,414
+     - 1043.4
+     - 0
+     - +0.722 (0.000)
+     - +0.093 (0.000)
+     - +1.290 (0.000)
+     - +0.053 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-sched-grant``
+     - 15,466
+     - 2180.9
+     - 0
+     - +1.339 (0.000)
+     - +0.068 (0.000)
+     - +1.672 (0.000)
+     - +0.052 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
-build in the table passed. The largest peak memory of a step was 4.1 GB, in the
-detailed routing of ``pnr-fetch-reorder``.
+build in the table passed. The largest peak memory of a step was 5.5 GB, in the
+detailed routing of ``pnr-append-write``.
 
-The first seven builds of the table were run one by one with ``make pnr-<build>``,
-two at a time with three threads each, on a shared 8-core machine whose load average
-was mostly between 18 and 38. The detailed router took most of the time, about 75
-minutes for the 16 macros of the reorder buffer and about 90 minutes for the whole
-query loader. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left
-and has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
+The first seven builds of the table were run one by one with ``make pnr-<build>``, two
+at a time with three threads each, on a shared 8-core machine whose load average was
+mostly between 18 and 38. The detailed router took most of the time, about 75 minutes
+for the 16 macros of the reorder buffer and about 90 minutes for the whole query
+loader. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left and
+has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
 ``pnr-front-irq`` with the same figures, were run in a later session, smallest first,
 two at a time with two threads each (``NUM_CORES=2``) on six cores at a load average
 of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 46
-minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in
-the detailed routing of ``pnr-front-desc``. Of the 32 builds in ``PNR_BUILDS``, the 15 in the table were run
-to the end. ``pnr-append-write`` and ``pnr-softmax-scale`` were still in routing when
-these figures were taken, and ``pnr-append-read``, ``pnr-append-rsv``,
-``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``, ``pnr-softmax-exp2`` and
-``pnr-score-tree`` have not been run. The walker, scheduler
-and write-back builds other than ``pnr-walk-xlate`` and ``pnr-sched-issue`` were left
-out of that session, because the RTL of those units was being changed, and those two
-were routed on the earlier RTL. ``make pnr`` has therefore not been run as a whole,
-and the write tracker, the write-back unit and the score dot-product tree have no
-routed build yet.
+minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in the
+detailed routing of ``pnr-front-desc``. The layout of ``pnr-softmax-scale`` was run in
+a third session, in the same way, after a check that every build still elaborates on
+its RTL. Of the 35 builds in ``PNR_BUILDS``, the 18 in the table were run to the end.
+``pnr-append-read`` and ``pnr-append-rsv`` were in layout when these figures were
+taken. ``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
+``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-wb-ser``, ``pnr-walk-prefetch``,
+``pnr-sched-track``, ``pnr-wb-wrq``, ``pnr-walk-out``, ``pnr-sched-queue``,
+``pnr-wb-wr``, ``pnr-wb-comb-read`` and ``pnr-wb-ready`` had not been started.
+``pnr-walk-xlate`` and ``pnr-sched-issue`` were routed on the earlier RTL of their
+units. ``make pnr`` has therefore not been run as a whole, and the write tracker, the
+write-back unit and the score dot-product tree have no routed build yet.

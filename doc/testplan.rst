@@ -317,6 +317,65 @@ be free while exactly 20 response regions (4 of the job queue and 16 of the quer
 loader) hold answered data. The spread of bursts over the ports is not checked in
 that scenario, because the held regions are not spread evenly.
 
+Channel waits
+-------------
+
+The harness applies three channel rules in every top-level test. ``rready`` of every
+read port must be high in every cycle from the second cycle after reset on, and the
+first low cycle of each stretch is an error. Every write burst must see its ``wlast``
+handshake within 64 cycles of its AW handshake, not counting the cycles in which the
+memory model withholds ``wready`` from a valid beat. ``bready`` is watched in the same
+way as ``rready``, but because the specification does not yet require it in every
+cycle, a low cycle is counted and reported as a warning, not as an error. Each bench
+prints its longest AW-to-``wlast`` wait when it ends. These tests of the CI list aim
+at the cases where a response or a write could wait inside the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``slot_reuse_faults``
+     - with a memory latency of 2 to 6 cycles, so that every reorder slot is taken
+       again at once, a two-block job aborted every second cycle from its first KV read
+       to past its record, then a four-block job beside two others with an invalid V
+       scale, an invalid table entry, or SLVERR on the last beat of its K or V page,
+       each on block 0, 1 and 3. Every fault is followed by 20 short jobs, and every
+       job must end once with its status, the jobs that end OK exactly as the model
+       wrote them.
+   * - ``combine_n4_writes``
+     - a job of 120 partitions at n = 4 combines while 24 decode jobs with appends
+       run beside it and ``wready`` is withheld in 20% of cycles. The job's partial,
+       output and log-sum-exp bursts are counted, and the longest AW-to-``wlast`` wait
+       of each kind is printed.
+   * - ``append_rewrite_write_hold``
+     - an append and a younger append of the same position, with the older write's
+       responses 5,000 cycles late, beside eight decode jobs of other sequences. The
+       younger writes follow the older responses, the position holds the younger
+       token, and every job of the other sequences completes before the first older
+       response.
+
+``scale_extremes`` sits beside them in the CI list. It gives valid K and V page
+scales from the smallest to the largest normal FP32 value, alone, in fixed pairs of a
+large K scale and a small V scale, and in 36 random pairs, to the second page of
+jobs of 48 tokens, and compares every output and log-sum-exp value with the model.
+Float64 attention is not applied, because the scores of a large K scale saturate as
+the specification states. It fails as a known issue: with a K scale of 0x44DFE13B
+and a V scale of 0x08CCB753, job 56 ends OK and writes 0x4044 for row 5, dimension
+73, where the model writes +0.
+
+The CI list was run once with these rules and tests on the ROWS=32 runner
+(``+jobs=3``), on the shared machine at a load average near 20. Its 130 lines ran
+in 4,886 s of CPU time, 129 passed and ``append_overlap_five_jobs`` failed as its
+known issue. ``scale_extremes`` was added after that run and was run alone. No ``rready`` low cycle was seen. The longest AW-to-``wlast`` wait in
+any test was 13 cycles (``reset_mid_traffic_appends``, ``random_mix_append`` and
+``combine_abort_queued``), and the log-sum-exp bursts of ``combine_n4_writes`` were
+offered only after the combine's last scratch read. ``bready`` was low in some
+cycles of every test, but in no cycle with ``bvalid`` high. ``slot_reuse_faults`` took 204 s and
+``combine_n4_writes`` 426 s of wall time in that run, because a combine of 120
+partitions of 32 rows writes and reads about 130,000 scratch beats.
+
 Soak runs
 ---------
 
@@ -396,9 +455,5 @@ that it allows, as follows.
 The counters of jobs done, jobs failed, read errors, write errors and saturations
 must equal the totals of the records, and ``CPL_PROD`` the number of jobs.
 
-47 of the 80 lines were run, two or three processes at a
-time on the shared 8-core machine: seeds 1 to 20 and 22 on both builds, seed 21 on
-the ROWS=8 build and seeds 35 and 36 on both builds. A run took from 2 seconds to
-17 minutes. 46 passed. Seed 16 failed on the ROWS=32 build, because the descriptor
-ring stayed full for 200,000 cycles while the block read only scratch partials (a
-known issue in the README). The other 33 lines were not run.
+The lines run in the latest soak, their results and the reason for each failing
+seed are given in the README (Measured results and Known issues).
