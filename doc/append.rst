@@ -192,7 +192,7 @@ Ports
      - first partition of each append job
    * - ``source_rd``, ``scale_rd`` (``bza_rd_if.requester``)
      - out
-     - requesters 4 and 6 of the read hub
+     - requesters 4 and 5 of the read hub
    * - ``wr`` (``bza_axi_wr_if.manager``)
      - out
      - writer ``WRITER_APPEND`` of the write arbiter
