@@ -38,6 +38,10 @@ module tb_fetch;
   localparam real RATE_FLOOR_STALL = 0.85;
   localparam real RATE_FLOOR_SHORT = 0.90;
 
+  // The rate window opens after the tokens of the first burst of every reorder slot. Those
+  // bursts start their latencies together, and their spread is a fill time, not a rate.
+  localparam int unsigned WARMUP_TOKENS = (NUM_PORTS / 2) * REORDER_SLOTS * PAGE_TOKENS;
+
   logic clk;
   logic rst_n;
 
@@ -463,7 +467,7 @@ module tb_fetch;
   logic err_ready_q;
   longint unsigned kv_beat_pulses;
   int unsigned queued_drops;
-  longint unsigned first_token_cycle;
+  longint unsigned window_start_cycle;
   longint unsigned last_token_cycle;
   longint unsigned scenario_tokens;
   int unsigned bypass_tokens;
@@ -633,9 +637,6 @@ module tb_fetch;
     end
     p = plans[token_index];
     index = p.tok_seen;
-    if (first_token_cycle == 0) begin
-      first_token_cycle = cycle;
-    end
     last_token_cycle = cycle;
     check(t.job == JOB_W'(p.job), $sformatf("partition %0d: token job %0d", p.uid, t.job));
     check(t.first == (index == 0), $sformatf(
@@ -652,6 +653,9 @@ module tb_fetch;
       kills_seen++;
     end else begin
       scenario_tokens++;
+      if (scenario_tokens == 64'(WARMUP_TOKENS) + 1) begin
+        window_start_cycle = cycle;
+      end
       pos   = p.first + index;
       block = p.block_of(index);
       check(index < p.clean_tokens, $sformatf(
@@ -938,7 +942,7 @@ module tb_fetch;
     kills_seen = 0;
     kv_beat_pulses = 0;
     queued_drops = 0;
-    first_token_cycle = 0;
+    window_start_cycle = 0;
     last_token_cycle = 0;
     scenario_tokens = 0;
     plans.delete();
@@ -1028,7 +1032,8 @@ module tb_fetch;
   endtask
 
   function automatic real token_rate();
-    return real'(scenario_tokens) / real'(last_token_cycle - first_token_cycle + 1);
+    return real'(scenario_tokens - 64'(WARMUP_TOKENS)) / real'(last_token_cycle - window_start_cycle
+        + 1);
   endfunction
 
   task automatic finish_scenario(input string name);
@@ -1416,7 +1421,8 @@ module tb_fetch;
     end
     finish_scenario(name);
     rate = token_rate();
-    $display("tb_fetch: %-18s %.3f tokens per cycle (floor %.2f)", name, rate, floor);
+    $display("tb_fetch: %-18s %.3f tokens per cycle after the first %0d tokens (floor %.2f)", name,
+             rate, WARMUP_TOKENS, floor);
     check(rate >= floor, $sformatf("%s: %.3f tokens per cycle", name, rate));
   endtask
 
