@@ -213,56 +213,74 @@ Metadata reads
 --------------
 
 Each metadata requester owns one ``bza_rd_if`` into the read hub of the fetch
-unit. A request names a byte address, a beat count of 1 to 32 (or one narrow
-8-byte beat), the job, and whether the write tracker must clear it. The hub
-reserves response space before it issues, spreads bursts over the four ports and
-returns each requester's beats in its own request order, with ``rsp_err`` set on
-every beat of a burst that returned SLVERR or DECERR. The descriptor reader
-(requester 0) is the exception. Each of its beats is a descriptor of its own, so
-it gets ``rsp_err`` only on the beats that returned the error, from a one-bit
-error buffer kept beside the data buffer. A narrow response carries the
-8 bytes in their byte lanes of the 64-byte beat. A request waiting on the write
-tracker is held in the requester's own holding slot in the hub and never blocks
-another requester. A held request whose job has its ``job_kill`` bit set is never
-issued. The hub answers it with ``rsp_err`` set on each of its beats, after the
-requester's earlier bursts. Requesters 0, 4 and 5 are exempt, because the
-descriptor of a killed job still ends that job and an append killed after its
-reservation still writes.
+unit (``bza_meta_hub``). A request names a byte address, a beat count of 1 to 32
+(``req_beats_m1``) or one narrow 8-byte beat (``req_narrow``), the job, and whether
+the write tracker must clear it (``req_check``). The hub reserves response space
+before it issues, spreads bursts over the four ports and returns each requester's
+beats in its own request order, with ``rsp_last`` on the final beat of the request.
+A narrow response carries the 8 bytes in their byte lanes of the 64-byte beat.
 
 .. list-table:: Metadata requesters
    :header-rows: 1
+   :widths: 8 16 60 16
 
    * - Index
      - Requester
      - Reads
+     - ``req_check``
    * - 0
      - job queue
      - descriptors, several per burst
+     - clear
    * - 1
      - walker
      - block-table lines (64 bytes, 16 entries)
+     - clear
    * - 2
      - walker
      - scale pairs (narrow, 8 bytes)
+     - set
    * - 3
      - query loader
      - Q rows
+     - clear
    * - 4
      - append path
      - block-table entries of the appended positions, and source tokens
+     - clear
    * - 5
      - append path
-     - scale pairs of pages that the job appends into but did not open (narrow,
-       checked)
+     - scale pairs of pages that the job appends into but did not open (narrow)
+     - set
 
 The partition combiner reads scratch partials on an address path of its own to
 every read port (see Partition combine), not through the hub.
 
+Holding slots and issue
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every request enters its requester's holding slot in the hub. ``req_ready`` is high
+while the slot is empty, and the request stays in it until its last piece has been
+issued. A request is cut at 4 KB boundaries into pieces, and each piece is one
+burst. A narrow request is one piece. While a request with ``req_check`` set is
+held, the hub presents the byte range of its next piece on the requester's tracker
+check port, and the piece is not issued in a cycle in which ``hold`` is high. A
+request that waits on the tracker therefore stalls its own requester and no other.
+
+A held piece can be issued when its job is not killed (see Kills and reset), its
+check is not held, its requester's order queue has room, and a port can take it. A
+port can take a piece while it has a free burst slot, a free response region and
+room in its two-entry address queue. The hub issues at most one piece per cycle,
+from the first such requester in round robin order, starting after the requester
+that issued last. Each requester keeps a port pointer, reset to its index modulo
+four. Its piece goes to the first port at or after the pointer that can take it,
+and the pointer then moves to the next port. When a port's slots or regions run
+out, the pieces go to the other ports.
+
 Burst slots and response regions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A request is cut at 4 KB boundaries into pieces, and each piece is one burst. The
-hub keeps two resources per read port for these bursts:
+The hub keeps two resources per read port for its bursts:
 
 .. list-table::
    :header-rows: 1
@@ -273,49 +291,78 @@ hub keeps two resources per read port for these bursts:
      - Held
    * - burst slot (``slot_busy_q``)
      - ``META_SLOTS`` (4)
-     - from the issue of the burst to its last beat. Slot s carries ID 8 + s.
+     - from the issue of the burst until its last beat arrives. Slot s carries
+       ID 8 + s.
    * - response region (``region_busy_q``)
      - ``META_REGIONS`` (8)
-     - from the issue of the burst until the requester has read the piece's last
-       beat. A region is 32 beats of the port's response buffer.
+     - from the issue of the burst until the piece's last beat is read out of the
+       buffer. A region is 32 beats of the port's response buffer.
 
-The hub issues a piece to a port only while the port has a free slot, a free
-region and room in its address queue, and takes the lowest free slot and the lowest
-free region in the cycle of the issue. The slot records its region, and the
-requester's order queue records the port, the region and the beat count. Each beat
-is written into the region of its ID at the slot's beat count, so the space of every
-beat is reserved before the address leaves and an R beat never waits. The region
-keeps a done flag, set by the last beat, and an error flag, set by any beat with
-SLVERR or DECERR. The response buffer of a port is a ``bza_ram_1r1w`` of 256 x 512
-bits, with a 256 x 1 array beside it for the descriptor reader's per-beat errors.
+In the cycle of the issue the piece takes the lowest free slot and the lowest free
+region of its port, and its address enters the port's address queue with the
+slot's ID. The slot records its region and starts its beat count at 0, and the
+requester's order queue records the port, the region, the beat count and whether
+the piece is the last of its request. Each beat is written into the region of its
+slot at the slot's beat count, so the space of every beat is reserved before the
+address leaves and an R beat never waits. The region keeps a done flag, set by the
+last beat, and an error flag, set by any beat with SLVERR or DECERR. The response
+buffer of a port is a ``bza_ram_1r1w`` of 256 x 512 bits, and a second one of
+256 x 1 bits keeps the error bit of every beat for the descriptor reader.
 
 The slot is freed by the burst's last beat, so the ID can carry the next burst while
 the answer waits in its region for the requester's earlier answers. The
 specification's limit of 4 metadata bursts per port is kept by the slots and, for
-the hub and the combiner together, by ``meta_count_q`` (see Read engine, merge and
-row registers).
+the hub and the combiner together, by ``meta_count_q``, which counts a burst from
+the cycle in which the read port takes its address to its last beat (see Read
+engine, merge and row registers).
+
+Answers
+~~~~~~~
 
 Each requester reads its answers in its own request order. The head of its order
-queue is read once its region is done, and the port's buffer gives one beat per
-cycle to one of the requesters whose head is on that port, in round robin. A beat
-is read only while the requester's two-entry response queue has room after the
-cycle's pop. The region is freed in the cycle in which the piece's last beat is
+queue is read only once its region's done flag is set, so a piece is passed on
+after all its beats have arrived. The buffer of a port gives one beat per cycle to
+one of the requesters whose head is on that port, in round robin order, starting
+after the requester served last. A beat is read only while the requester's
+two-entry response queue has room for it after the cycle's pop, counting the beat
+still being read, and it enters the response queue in the next cycle. The region is
+freed, and the order queue popped, in the cycle in which the piece's last beat is
 read.
+
+For requesters 1 to 5, ``rsp_err`` is the region's error flag, so it is set on
+every beat of a piece of which any beat returned SLVERR or DECERR. The descriptor
+reader (requester 0) is the exception. Each of its beats is a descriptor of its
+own, so it gets ``rsp_err`` only on the beats that returned the error, from the
+error buffer.
 
 The order queue of a requester holds ``META_ORDER_DEPTH`` (16) pieces, issued and
 not yet read, and that of the job queue ``META_DESC_ORDER_DEPTH`` (4). A requester
 that stops taking answers therefore holds at most 16 of the 32 regions and no slot
 once its bursts have returned. The job queue is held to four, because it reads
 descriptors far ahead and takes their answers only as the scheduler accepts jobs.
-Every port has 4 regions more than slots, so answers that wait for their requester's
-order hold no ID as long as fewer than 4 of them are on a port. When a port's regions
-run out, its pieces go to the other ports.
+Every port has 4 regions more than slots, so all four IDs of a port stay usable
+while at most 4 of its regions hold answers that wait to be read.
 
-A kill or an error does not change the rules above. A held request of a killed job
-is answered from no region at all, with error beats that leave only after the
-requester's issued pieces have been read. Reset clears every slot, region, order
-queue and count. The memory system is reset with the block, so no beat of an earlier
-burst arrives afterwards.
+Kills and reset
+~~~~~~~~~~~~~~~
+
+A held request whose job has its ``job_kill`` bit set is not issued any further.
+Once the requester's order queue is empty, no beat of it is being read and its
+response queue is not full, the hub answers the rest of the request with one beat
+per cycle, with ``rsp_err`` set, undefined data and ``rsp_last`` on the final beat.
+These beats take no slot and no region. A request of which a piece had been issued
+before the kill thus gets that piece's answer from memory first, and error beats
+for its remaining beats. Once the first error beat has been sent the rest follow,
+even if the kill bit falls. Requesters 0, 4 and 5 are exempt and have their held
+requests issued for a killed job, because the descriptor of a killed job still ends
+that job and an append killed after its reservation still writes. The hub does not
+tell a dependency mark from other kills, so a tail scale-pair read of requester 5
+that the tracker holds is still issued, once the tracker clears it, when an older
+failed append has marked its job.
+
+Reset clears every holding slot, burst slot, region, order queue, response queue
+and count, and the round robin and port pointers. The memory system is reset with
+the block, so no beat of an earlier burst arrives afterwards.
 
 Writes
 ------
@@ -432,7 +479,7 @@ partition:
   of it.
 * The walker reads no table entry and no scale pair for the positions from L - n
   on. A job's own appended positions take their scales from the append path,
-  which reads the pair of a page that it did not open through requester 6.
+  which reads the pair of a page that it did not open through requester 5.
 * Block-table reads are not checked, because the block never writes a block
   table.
 
@@ -2337,9 +2384,9 @@ The worst slack is +0.74 ns. The path starts at ``meta[0].rsp_ready`` and runs
 through the hub's response-space test, the read grant of a response buffer and the
 release of its region to ``region_busy_q``, 1.63 ns of logic after the input delay.
 An inverter with a fanout of 17 takes 0.53 ns of it, because no net is buffered
-before placement. No endpoint has negative slack. Before the hub kept response regions apart
-from its IDs and the block queue was deepened, the unit had 144,820 cells, 46,330.5
-um\ :sup:`2` and 96 macros, and the same path had +1.24 ns of slack.
+before placement. No endpoint has negative slack. On the RTL before the hub kept response regions
+apart from its IDs and the block queue was deepened, the same target gave 138,457
+cells, 45,500 um\ :sup:`2`, 96 macros and a worst slack of +1.15 ns.
 
 The tracker check ports, the bypass lookup and ``blocks.ready`` are combinational
 paths that leave the unit and return through the tracker, the append path or the

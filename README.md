@@ -318,6 +318,13 @@ before.
 - `make ci` took 34 min 27 s on 8 cores with other work beside it, over its 30-minute
   limit (see Building and testing). It has not been timed on this tree on an idle
   machine or on two cores.
+- A tail scale-pair read of the append path (requester 5 of the metadata hub) that the
+  write tracker holds is issued even after an older failed append of the sequence has
+  marked its job, because the hub exempts that requester from every kill. The read
+  then waits only for the failed append's reservations to be released, so it reads a
+  range that the failed append reserved, which `doc/interface.rst` (Appends) rules out
+  for a marked job. This was found by reading the RTL. No test shows it yet, and the
+  harness does not check for it.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
