@@ -317,6 +317,13 @@ be free while exactly 20 response regions (4 of the job queue and 16 of the quer
 loader) hold answered data. The spread of bursts over the ports is not checked in
 that scenario, because the held regions are not spread evenly.
 
+The fetch testbench's three throughput scenarios return whole bursts after 50 to 167
+cycles. Eight partitions of 2,048 tokens must reach 0.95 tokens per cycle without
+R-channel stalls and 0.85 with 10% of cycles stalled, and 64 partitions of 128 tokens
+must reach 0.90. Each rate is counted from the scenario's 257th token, after the
+tokens of the first burst of every reorder slot, because those bursts start their
+latencies together at the start of the scenario.
+
 Channel waits
 -------------
 
