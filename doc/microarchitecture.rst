@@ -1260,9 +1260,11 @@ Measured rates
 
 The read rate is measured as :doc:`interface` defines it, by the perf tests of
 ``make perf`` (``dv/tests/cases/perf.list``). Every batch and short job of these
-runs reads its source token, writes it and takes it by bypass. The figures of this
-section were taken on the design as this chapter describes it, each test once with
-its fixed seed.
+runs reads its source token, writes it and takes it by bypass. Each test was run
+once with its fixed seed, on the design as this chapter describes it unless a
+figure is marked as taken before the hub change. Those figures come from the RTL
+before the hub freed its IDs at the last beat and before the block queue was
+deepened (see Metadata IDs freed at the last beat and Block queue).
 
 .. list-table:: Read rate, tokens per cycle
    :header-rows: 1
@@ -1276,31 +1278,31 @@ its fixed seed.
      - Tests in ``make perf``
    * - decode batch, 64 sequences, 1K to 32K, n = 1
      - ROWS=8
-     - 0.772
-     - 0.839
+     - 0.773
+     - 0.849
      - 0.90
      - ``perf_decode_batch_n1``, ``perf_decode_batch_n1_whole``
    * - decode batch, 64 sequences, 1K to 32K, n = 4
      - ROWS=32
-     - 0.755
-     - 0.805
+     - 0.755, before the hub change
+     - 0.805, before the hub change
      - 0.90
      - ``perf_decode_batch_n4``, ``perf_decode_batch_n4_whole``
    * - 256 back-to-back 128-token jobs, n = 1
      - ROWS=8
-     - 0.703
-     - 0.662
+     - 0.732
+     - 0.748
      - 0.75
      - ``perf_short_jobs_n1``, ``perf_short_jobs_n1_whole``
    * - 256 back-to-back 128-token jobs, n = 4
      - ROWS=32
-     - 0.497
-     - 0.494
+     - 0.590
+     - 0.494, before the hub change
      - 0.75
      - ``perf_short_jobs_n4``, ``perf_short_jobs_n4_whole``
    * - 64 back-to-back 128-token jobs, n = 4
      - ROWS=32
-     - 0.487
+     - 0.487, before the hub change
      - not run
      - 0.75
      - ``perf_short_jobs_n4_64``
@@ -1308,7 +1310,8 @@ its fixed seed.
 The R channels of the four ports, summed, spent their cycles as follows. Idle
 cycles are split by the fetch account state. State 7 (tracker) had no idle cycle in
 any run, every idle cycle had a report, and no R-channel cycle was held (``rready``
-low).
+low). The runs before the hub change had no state 9 and counted its cycles in
+state 1.
 
 .. list-table:: R-channel cycles and idle cycles by state, decode batch
    :header-rows: 1
@@ -1317,11 +1320,11 @@ low).
    * - Cycles
      - n = 1
      - n = 1, whole bursts
-     - n = 4
-     - n = 4, whole bursts
+     - n = 4, before the hub change
+     - n = 4, whole bursts, before the hub change
    * - KV beat
-     - 77.2%
-     - 83.9%
+     - 77.3%
+     - 84.9%
      - 75.5%
      - 80.5%
    * - metadata beat
@@ -1331,47 +1334,47 @@ low).
      - 5.0%
    * - RVALID withheld by the memory model
      - 8.8%
-     - 9.6%
+     - 9.7%
      - 8.9%
      - 9.5%
    * - idle
-     - 11.8%
-     - 4.1%
+     - 11.7%
+     - 3.0%
      - 10.9%
      - 5.0%
    * - idle, 0 issuing
-     - 85,804
-     - 28,455
+     - 84,369
+     - 21,521
      - 73,812
      - 31,113
    * - idle, 1 no slot
-     - 580,143
-     - 165,108
+     - 573,011
+     - 122,334
      - 500,821
      - 183,990
    * - idle, 2 meta limit
-     - 6,386
-     - 10,454
+     - 5,310
+     - 5,536
      - 10,817
      - 11,771
    * - idle, 3 no block
-     - 328
-     - 311
+     - 326
+     - 308
      - 281
      - 259
    * - idle, 4 scale wait
-     - 139
-     - 6,986
+     - 0
+     - 44
      - 316
      - 17,907
    * - idle, 5 credit
-     - 362
-     - 0
+     - 218
+     - 101
      - 1,503
      - 1,305
    * - idle, 6 no partition
-     - 6,194
-     - 6,175
+     - 6,359
+     - 5,611
      - 12,560
      - 11,607
    * - idle, 8 no grant
@@ -1379,6 +1382,11 @@ low).
      - 8
      - 8
      - 8
+   * - idle, 9 queue full
+     - 0
+     - 0
+     - (in state 1)
+     - (in state 1)
 
 .. list-table:: R-channel cycles and idle cycles by state, 128-token jobs
    :header-rows: 1
@@ -1388,139 +1396,142 @@ low).
      - n = 1
      - n = 1, whole bursts
      - n = 4
-     - n = 4, whole bursts
+     - n = 4, whole bursts, before the hub change
    * - KV beat
-     - 70.3%
-     - 66.2%
-     - 49.7%
+     - 73.2%
+     - 74.8%
+     - 59.0%
      - 49.3%
    * - metadata beat
-     - 7.2%
-     - 6.8%
-     - 17.2%
+     - 7.5%
+     - 7.7%
+     - 20.5%
      - 17.1%
    * - RVALID withheld by the memory model
-     - 8.6%
-     - 8.2%
-     - 7.4%
+     - 9.0%
+     - 9.3%
+     - 8.9%
      - 7.4%
    * - idle
-     - 13.9%
-     - 18.7%
-     - 25.6%
+     - 10.4%
+     - 8.2%
+     - 11.7%
      - 26.1%
    * - idle, 0 issuing
-     - 4,588
-     - 6,819
-     - 10,703
+     - 1,973
+     - 1,444
+     - 2,214
      - 12,322
    * - idle, 1 no slot
-     - 16,496
-     - 19,805
-     - 26,228
+     - 12,863
+     - 7,528
+     - 13,348
      - 29,789
    * - idle, 2 meta limit
-     - 724
-     - 433
-     - 308
+     - 1,125
+     - 1,783
+     - 815
      - 150
    * - idle, 3 no block
-     - 302
+     - 300
      - 324
-     - 552
+     - 516
      - 550
    * - idle, 4 scale wait
-     - 1,095
-     - 6,926
-     - 23,346
+     - 0
+     - 91
+     - 31
      - 20,647
    * - idle, 5 credit
-     - 289
-     - 0
-     - 1,050
+     - 22
+     - 206
+     - 4,850
      - 497
    * - idle, 6 no partition
-     - 2,258
-     - 2,475
-     - 3,111
+     - 2,112
+     - 2,662
+     - 3,328
      - 3,272
    * - idle, 8 no grant
      - 8
+     - 219
      - 8
      - 8
-     - 8
+   * - idle, 9 queue full
+     - 0
+     - 0
+     - 0
+     - (in state 1)
    * - append slot lifetime, cycles
-     - 708.8
-     - 753.0
-     - 979.4
+     - 680.3
+     - 666.6
+     - 823.0
      - 986.3
    * - bound, 4 x 128 / lifetime
-     - 0.722
-     - 0.680
-     - 0.523
+     - 0.753
+     - 0.768
+     - 0.622
      - 0.519
-   * - metadata slots all busy, share of cycles
-     - 85.1%
-     - 88.9%
-     - 90.3%
+   * - cycles with all 16 metadata IDs busy
+     - 9.3%
+     - 68.6%
+     - 32.1%
      - 91.2%
-   * - scale-pair read waiting for a metadata slot, share of cycles
-     - 83.1%
-     - 86.4%
-     - 87.6%
+   * - cycles in which the next scale-pair read waits for a port
+     - 5.5%
+     - 61.6%
+     - 18.1%
      - 88.8%
 
-In the decode batch most idle cycles have every reorder slot of the port taken, as
-on the earlier designs below. With interleaved returns the rate is 0.025 below the
-0.797 of the design that issued a slot's next burst at once and held its beats on
-the R channel until the old rows were read, and the idle cycles with no free slot
-rose from 427,162 to 580,143. A slot's next burst now begins its memory latency only
-after the old rows are read, so that latency no longer overlaps the read-out, which
-is the likely cause. With whole-burst returns the rate rose from 0.829 to 0.839. The
-two fetch designs were not run side by side on one tree, so the effect of the fetch
-change is not separated from that of the other changes since.
+In the decode batch most idle cycles have every reorder slot of the port taken (86%
+of them with interleaved returns, 79% with whole bursts), by bursts in their memory
+latency or by complete bursts whose block waits for in-order consumption or for its
+rows to be read. The batch made little use of the hub's IDs before the change (all
+16 busy in 3.3% of its cycles) and reads 0.773 tokens per cycle with interleaved
+returns against 0.772 before, and 0.849 with whole bursts against 0.839. The design
+that issued a slot's next burst at once and held its beats on the R channel until
+the old rows were read reached 0.797 and 0.829. A slot's next burst now begins its
+memory latency only after the old rows are read, so that latency no longer overlaps
+the read-out, which is the likely cause of the lower interleaved rate.
 
-With four query tokens the decode batch reads 0.755 tokens per cycle (0.805 with
-whole bursts), against 0.758 on the full design before the append slots were freed
-early and 0.761 on the fetch path alone. Its idle cycles are again mostly in state 1
-(83%, against 414,957 cycles on the fetch path alone), and state 4 fell from 55,071
-idle cycles to 316.
+With four query tokens the decode batch read 0.755 tokens per cycle (0.805 with
+whole bursts) before the hub change, with 83% of its idle cycles in state 1. It has
+not been run since.
 
-The 128-token jobs read faster than on the earlier designs, 0.703 against 0.648 with
-interleaved returns and 0.662 against 0.594 with whole bursts (the runs after the
-change under Translation ahead of the fetch path). The query loader reads the 2 KB
-of Q of an 8-row partition in one or two bursts (375 Q bursts for 256 partitions)
-where it took four or five, and the idle cycles of state 4 (scale wait) fell from
-8,407 to 1,095 and from 14,873 to 6,926. The append slot lives 708.8 cycles (753.0
-with whole bursts), and each measured rate is within 0.02 of the bound that this
-sets. The 16 metadata slots of the hub are still all busy in 85% to 89% of the
-cycles, so they remain the limit described under Translation ahead of the fetch
-path.
+The 128-token jobs read 0.732 tokens per cycle with interleaved returns and 0.748
+with whole bursts, against 0.703 and 0.662 before the hub change. Their scale-pair
+reads no longer wait behind answers that hold IDs, so state 4 (scale wait) is down
+to 0 and 91 idle cycles. With interleaved returns 70% of the idle cycles wait for
+reorder slots (state 1), and the append slots, which live 680.3 cycles, bound the
+rate at 0.753. With whole bursts the append slots bind. Each lives 666.6 cycles, a
+bound of 0.768, and the scheduler holds a first partition for a free slot in 37.4%
+of the cycles. The 16 metadata IDs are then all busy in 68.6% of the cycles with
+bursts in flight (14.9 busy on average), so the specification's 4 metadata bursts
+per port now limit the metadata reads of this run, and a scale-pair read waits for a
+port in 61.6% of the cycles.
 
-With four query tokens the credit waits that set the 128-token jobs before (44% of
-their idle cycles) fell to 1.6% (840 cycles for query credit, 210 for drain credit),
-and the rate rose from 0.346 to 0.497. The idle cycles are now 40% in state 1 and
-36% in state 4. Metadata takes 17.2% of the R-channel cycles, 5.85 of the 16
-metadata slots hold answered data on average, and the append slot lives 979.4
-cycles, a bound of 0.523. With whole bursts the rate is 0.494 (0.328 before), with
-44% of the idle cycles in state 1 and 31% in state 4. The 64-job run reads 0.487
-tokens per cycle against 0.490 when the 32-beat Q reads were added, and every step
-of its query account is within 10 cycles of the account given under Translation
-ahead of the fetch path.
+With four query tokens the 128-token jobs read 0.590 tokens per cycle, against
+0.497 before the hub change. Metadata takes 20.5% of the R-channel cycles, and 7.5
+of the 32 response regions hold answered data on average. The idle cycles are 53% in
+state 1, 19% in state 5 (credit, 95% of them waiting for a query credit) and 13% in
+state 6, and state 4 fell from 36% of the idle cycles to 31 cycles. A partition's Q
+beats are all in 393 cycles after its last Q request, and the append slot lives
+823.0 cycles, a bound of 0.622. The whole-burst run and the 64-job run were not
+repeated on this design.
 
-The moving-maximum test (``perf_moving_max``, ROWS=8) takes 3,514 cycles with the
-row maximum fixed and 3,514 with it moving mid-page, so the move adds no fetch
-bubble.
+The moving-maximum test (``perf_moving_max``, ROWS=8) took 3,514 cycles with the
+row maximum fixed and 3,514 with it moving mid-page before the hub change, so the
+move adds no fetch bubble. It has not been run since.
 
 The decode batch of ``combine_beside_decode`` (ROWS=32, 64 jobs of 1K to 8K tokens,
-partition length 4,096) reads 0.774 tokens per cycle alone and 0.704 beside a job of
-120 partitions and 32 rows that combines, 90.9% of the rate alone. The combine reads
-0.981 beats per cycle from cycle 69,167 to 135,730, and KV is read at 0.617 tokens
-per cycle meanwhile. Only 5 batch jobs complete in that time, and the longest
-stretch without a batch record is 38,494 cycles, so the test fails its limit of
-20,000. Batch jobs over 4,096 tokens are split, and their own combines start after
-the long one in the order of the ready list, which is the likely cause. It has not
-been traced.
+partition length 4,096) was run before the hub change and not since. It read 0.774
+tokens per cycle alone and 0.704 beside a job of 120 partitions and 32 rows that
+combines, 90.9% of the rate alone. The combine read 0.981 beats per cycle from cycle
+69,167 to 135,730, and KV was read at 0.617 tokens per cycle meanwhile. Only 5 batch
+jobs completed in that time, and the longest stretch without a batch record was
+38,494 cycles, so the test fails its limit of 20,000. Batch jobs over 4,096 tokens
+are split, and their own combines start after the long one in the order of the
+ready list, which is the likely cause. It has not been traced.
 
 Fetch path alone
 ~~~~~~~~~~~~~~~~
@@ -1926,8 +1937,8 @@ credit, 103 for drain credit), and the copy stage now waits for the shadow set i
 state 1 (6,094) and state 4 (4,159, none before). The drain set is freed 165 to
 168 cycles after a partition's final token in both runs, close to the 171 cycles
 per partition that 0.75 tokens per cycle allows, so drain credit will bind near the
-target. ``perf_short_jobs_n4`` and its whole-burst run were run again with the
-present design (see Measured rates).
+target. ``perf_short_jobs_n4`` and its whole-burst run were run again after this
+change (see Measured rates).
 
 .. list-table:: Query account of ``perf_short_jobs_n4_64``, mean cycles per partition
    :header-rows: 1

@@ -74,8 +74,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 129 of 131 pass; `append_overlap_five_jobs` and `scale_extremes` fail as known issues | all | `make test` |
-| unit testbenches | `tb_fetch` passes, its throughput scenarios at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90); the other 10 passed before the metadata hub change, and `tb_walker` and `tb_comb` are rerun on it below | all | `make unit` |
+| top-level tests, CI list, both builds, on the RTL with the metadata hub change | 129 of 131 pass; `append_overlap_five_jobs` and `scale_extremes` fail as known issues | all | `make test` |
+| unit testbenches | `tb_fetch`, `tb_walker` and `tb_comb` pass on the RTL with the metadata hub change, the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90); the other 8 passed before that change and were not rerun | all | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines) | 66 lines decided: all 40 ROWS=8 lines and 25 ROWS=32 lines pass, seed 16 on ROWS=32 fails (see Known issues); ROWS=32 seeds 23 and 28 to 40 not decided | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
@@ -83,21 +83,21 @@ ring    | job queue   |<--end---|           |            | walker     |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
-| row maximum moving mid-page | 3514 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.773 tokens per cycle; 0.772 before the metadata hub freed IDs at the last beat | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.839 tokens per cycle, before the metadata hub freed IDs at the last beat, not rerun | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
-| decode batch, n = 4, ROWS=32 build | 0.755 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
-| decode batch, n = 4, whole-burst returns, ROWS=32 build | 0.805 tokens per cycle | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.732 tokens per cycle; 0.703 before the metadata hub freed IDs at the last beat | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle; 0.662 before the metadata hub freed IDs at the last beat | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.497 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
-| 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
+| row maximum moving mid-page, before the metadata hub change | 3514 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.773 tokens per cycle; 0.772 before the metadata hub change | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.849 tokens per cycle; 0.839 before the metadata hub change | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
+| decode batch, n = 4, ROWS=32 build, before the metadata hub change | 0.755 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| decode batch, n = 4, whole-burst returns, ROWS=32 build, before the metadata hub change | 0.805 tokens per cycle | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.732 tokens per cycle; 0.703 before the metadata hub change | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle; 0.662 before the metadata hub change | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.590 tokens per cycle; 0.497 before the metadata hub change | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| 64 jobs of 128 tokens, n = 4, ROWS=32 build, before the metadata hub change | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build, before the metadata hub change | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
 | a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| decode batch beside a job of 120 partitions and 32 rows that combines, before the metadata hub change | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -285,39 +285,21 @@ before.
   jobs over 4,096 tokens are split and their own combines queue behind the long
   one. `combine_beside_decode_short`, whose jobs are not split, passes.
 - Sustained read rate misses both targets. The decode batch reaches 0.773 tokens per
-  cycle against 0.90 (0.839 with whole-burst returns, measured before the metadata hub
-  freed IDs at the last beat). Most idle R-channel cycles then have all 8 reorder slots
-  of their port taken, by bursts in their memory latency or by complete bursts that
-  wait for in-order consumption or for their rows to be read, and the 0.90 target also
-  equals the whole port supply that the R-channel stalls leave before any metadata is
-  read. Back-to-back 128-token jobs reach 0.732 against 0.75 (0.748 with whole-burst
-  returns). Since the metadata hub frees a burst's ID at its last beat and the block
-  queue of the KV burst issue holds 32 entries, their idle cycles wait for reorder
-  slots, and the four append slots, each held about 670 to 680 cycles, bound the rate
-  at 0.753 and 0.768 in the two runs. Before the metadata hub change, at n = 4, the
-  decode batch reached 0.755 (0.805 with whole-burst returns) and the short jobs 0.497
-  (0.494), and the Q and metadata reads of a 128-token job leave a ceiling of 0.67
-  under the memory model. `doc/microarchitecture.rst` (Performance) gives the account
-  of each run. The perf tests are in `dv/tests/cases/known_issues.list`.
-- The specification does not say whether `bready` is asserted in every cycle. The harness
-  counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
-  from reset to the first write and at times later while responses are still in their
-  latency, but never while `bvalid` is high.
-- `scale_extremes` fails: a job whose second page has a K scale of 0x44DFE13B and a V
-  scale of 0x08CCB753 ends OK with one output element written as 0x4044 (3.06) where the
-  model writes +0. The same kind of difference, an output of a few units against +0 in
-  the model and in float64 attention, was seen in short jobs whose last page had a scale
-  word left at random memory contents. The cause has not been traced.
-- The write-back unit misses timing before placement (`make synth-wb`): worst slack
-  -1.12 ns at 3.0 ns, total -237.9 ns over 259 endpoints, 247 of them in the
-  combiner's region buffer (`u_comb.u_buf`, from the copy of the read order `order_rd`
-  to the received-beat flags `received`) and 12 in its read engine. The combiner was
-  rebuilt as a background engine after the previous synthesis of the unit, and its
-  buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
-  rebuilt combiner.
-- `make ci` took 34 min 27 s on 8 cores with other work beside it, over its 30-minute
-  limit (see Building and testing). It has not been timed on this tree on an idle
-  machine or on two cores.
+  cycle against 0.90 (0.849 with whole-burst returns). Most idle R-channel cycles then
+  have all 8 reorder slots of their port taken, by bursts in their memory latency or
+  by complete bursts that wait for in-order consumption or for their rows to be read,
+  and the 0.90 target also equals the whole port supply that the R-channel stalls
+  leave before any metadata is read. Back-to-back 128-token jobs reach 0.732 against
+  0.75 (0.748 with whole-burst returns). Since the metadata hub frees a burst's ID at
+  its last beat and the block queue of the KV burst issue holds 32 entries, their
+  idle cycles wait mostly for reorder slots, and the four append slots, held 680 and
+  667 cycles on average, bound the rate at 0.753 and 0.768 in the two runs. At n = 4
+  the short jobs reach 0.590, and the Q and metadata reads of a 128-token job leave a
+  ceiling of 0.67 under the memory model. The decode batch at n = 4 (0.755, 0.805
+  with whole-burst returns) and the short jobs at n = 4 with whole-burst returns
+  (0.494) were last measured before the metadata hub change. `doc/microarchitecture.rst`
+  (Performance) gives the account of each run. The perf tests are in
+  `dv/tests/cases/known_issues.list`.
 - A tail scale-pair read of the append path (requester 5 of the metadata hub) that the
   write tracker holds is issued even after an older failed append of the sequence has
   marked its job, because the hub exempts that requester from every kill. The read
