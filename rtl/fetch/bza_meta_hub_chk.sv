@@ -12,6 +12,7 @@ module bza_meta_hub_chk
     input logic [NUM_JOBS-1:0] job_kill,
     input logic [NUM_META_REQ-1:0] held_q,
     input logic [JOB_W-1:0] held_job_q[NUM_META_REQ],
+    input logic [NUM_META_REQ-1:0] eligible,
     input logic go,
     input logic [META_REQ_W-1:0] sel,
     input logic [NUM_META_REQ-1:0] rsp_valid,
@@ -210,6 +211,26 @@ module bza_meta_hub_chk
       go && held_q[sel] && KILL_DROP[sel] |-> !job_kill[go_job])
   else $error("metadata request %0d of killed job %0d issued", sel, go_job);
 
+  // round robin: while a requester stays eligible, each other requester issues at most once
+  // before it
+  localparam int unsigned PASSED_W = $clog2(NUM_META_REQ + 1);
+
+  for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_turn
+    logic [PASSED_W-1:0] passed_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !eligible[r] || (go && sel == META_REQ_W'(r))) begin
+        passed_q <= '0;
+      end else if (go) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    a_turn :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q < PASSED_W'(NUM_META_REQ))
+    else $error("metadata requester %0d passed over %0d times", r, passed_q);
+  end
+
   // An ID and a region are taken at issue. Every beat lands in the region of its ID within
   // the burst's length, so the R channel never waits for the hub.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -361,6 +382,7 @@ bind bza_meta_hub bza_meta_hub_chk u_chk (
     .job_kill(job_kill),
     .held_q(held_q),
     .held_job_q(held_job_q),
+    .eligible(eligible),
     .go(go),
     .sel(sel),
     .rsp_valid(rsp_valid),
