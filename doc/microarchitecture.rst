@@ -272,7 +272,8 @@ check is not held, its requester's order queue has room, and a port can take it.
 port can take a piece while it has a free burst slot, a free response region and
 room in its two-entry address queue. The hub issues at most one piece per cycle,
 from the first such requester in round robin order, starting after the requester
-that issued last. Each requester keeps a port pointer, reset to its index modulo
+that issued last. A requester that stays eligible is therefore passed over by at
+most five issues, one for each other requester. Each requester keeps a port pointer, reset to its index modulo
 four. Its piece goes to the first port at or after the pointer that can take it,
 and the pointer then moves to the next port. When a port's slots or regions run
 out, the pieces go to the other ports.
