@@ -859,8 +859,12 @@ Partition results
 
 At the end of a partition each row yields FP64 values: M (minus infinity for an
 empty row), the sum, and 128 accumulators, each converted as
-``RNE_53(A) * 2^(e - O)`` (+0 when empty or A = 0). These values are identical
-whether they are written to scratch or used directly.
+``RNE_53(A) * 2^(e - O)`` (+0 when empty or A = 0). A converted value whose
+magnitude is below 2^-1022, the smallest normal FP64 value, is replaced by +0. Only
+an accumulator can fall that low, when the row's maximum has risen far above the
+scores of every term that its lane holds, and the replacement changes no output
+element other than the sign of a zero. These values are identical whether they are written
+to scratch or used directly.
 
 Combining partitions
 ~~~~~~~~~~~~~~~~~~~~

@@ -238,7 +238,9 @@ double Accumulator::result(int64_t offset) const {
   const uint64_t magnitude = static_cast<uint64_t>(negative ? -value : value);
   const int shift = std::max(bit_length(magnitude) - 53, 0);
   const uint64_t sig = static_cast<uint64_t>(round_shift(magnitude, shift));
-  const double result = std::ldexp(static_cast<double>(sig), exp + shift - static_cast<int>(offset));
+  const int64_t scale = int64_t{exp} + shift - offset;
+  if (bit_length(sig) - 1 + scale < -1022) return 0.0;
+  const double result = std::ldexp(static_cast<double>(sig), static_cast<int>(scale));
   return negative ? -result : result;
 }
 

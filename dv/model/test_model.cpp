@@ -295,6 +295,21 @@ void test_accumulator() {
           "cancelled accumulator gives +0");
   }
   {
+    // 2^-1022 is kept, and a value just below it or far below it becomes +0
+    Accumulator acc;
+    acc.add(true, 1, -1022);
+    check(acc.result(0) == -std::ldexp(1.0, -1022), "smallest normal result is kept");
+    check(acc.result(1) == 0.0 && !std::signbit(acc.result(1)), "result below 2^-1022 gives +0");
+    check(acc.result(70000) == 0.0 && !std::signbit(acc.result(70000)), "result far below 2^-1022 gives +0");
+    Accumulator edge;
+    edge.empty = false;
+    edge.value = (int64_t{1} << 54) - 1;
+    edge.exp = -1076;
+    check(edge.result(0) == std::ldexp(1.0, -1022), "result that rounds up to 2^-1022 is kept");
+    edge.value = (int64_t{1} << 54) - 3;
+    check(edge.result(0) == 0.0, "result that rounds to just below 2^-1022 gives +0");
+  }
+  {
     // expected pairs from a separate transcription of the accumulation rule
     Accumulator acc;
     for (uint64_t i = 0; i < 600; i++) acc.add(false, (uint64_t{1} << 36) - 1 - 2 * i, 8);
