@@ -87,4 +87,57 @@ TB_TEST(scale_extremes, 0x5EED0D04, 8) {
   env.finish();
 }
 
+// every row's maximum jumps at token 1 by about 1045 times the row's Q value, and
+// lanes 0 and 1 have V zero from then on, so they keep only token 0's term. Their
+// partition values fall from 2^-522 to 2^-32383, across the bottom of the FP64 range.
+TB_TEST(scale_stale_lane_underflow, 0x5EED0D08, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sw.cfg.part_len = 16;
+  env.start();
+
+  const double row_q[8] = {0.5, 0.9375, 0.96875, 1.0, 1.0625, 7.0, 31.0, 1.0};
+  const auto job_of = [&](uint8_t id, uint32_t len) {
+    Sequence &sequence = env.work.sequence(id, len);
+    for (uint32_t entry : sequence.entries) {
+      env.work.set_scale(entry, 0x3F800000);
+      env.work.set_scale(entry + 1, 0x3F800000);
+    }
+    uint8_t key[kTokenBytes];
+    uint8_t value[kTokenBytes];
+    for (uint32_t pos = 0; pos < len; pos++) {
+      std::fill(key, key + kTokenBytes, pos == 0 ? 0x00 : 0x68);
+      std::fill(value, value + kTokenBytes, 0x38);
+      value[0] = pos == 0 ? 0x38 : 0x00;
+      value[1] = pos == 0 ? 0xB8 : 0x00;
+      env.work.set_token(sequence, 0, pos, false, key);
+      env.work.set_token(sequence, 0, pos, true, value);
+    }
+    Descriptor desc = env.work.job(id, 0, len, 1, false);
+    for (int r = 0; r < 8; r++)
+      for (int d = 0; d < 128; d++)
+        bench.poke16(desc.query_ptr + kQueryRowBytes * r + 2 * d, bf16_from_double(row_q[r]));
+    return desc;
+  };
+
+  // two tokens in one partition, and 18 tokens in two partitions of 16
+  const Descriptor whole = job_of(1, 2);
+  const Descriptor split = job_of(2, 18);
+  const uint16_t whole_index = bench.sw.submit(whole, expect_ok());
+  const uint16_t split_index = bench.sw.submit(split, expect_ok());
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+
+  for (const uint16_t index : {whole_index, split_index}) {
+    const Job *job = bench.sb.find(index);
+    if (!job || !job->done || job->record.status != kOk) continue;
+    for (int r = 0; r < 8; r++)
+      for (int d = 0; d < 2; d++) {
+        const uint16_t bits = bench.mem.read16(job->desc.out_ptr + kQueryRowBytes * r + 2 * d);
+        TB_CHECK((bits & 0x7FFF) == 0, "job %u row %d dim %d: 0x%04x, a zero was expected", index, r, d, bits);
+      }
+  }
+  env.finish();
+}
+
 }  // namespace tb

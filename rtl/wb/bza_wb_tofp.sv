@@ -37,7 +37,7 @@ module bza_wb_tofp
   logic [5:0] zeros;
   logic [ACC_W-1:0] norm;
   logic round_up;
-  // converted values lie within the fp64 normal range
+  // converted values never exceed the fp64 normal range, and those below it become +0
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [EXP_SUM_W-1:0] biased;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -48,6 +48,7 @@ module bza_wb_tofp
   assign biased = s1_exp - $signed({{(EXP_SUM_W - 6) {1'b0}}, zeros});
 
   logic s2_zero;
+  logic s2_edge;
   logic s2_sign;
   logic [FP64_FRAC_W:0] s2_sig;
   logic s2_round_up;
@@ -55,7 +56,8 @@ module bza_wb_tofp
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s2_zero <= s1_zero;
+      s2_zero <= s1_zero || biased < 0;
+      s2_edge <= biased == '0;
       s2_sign <= s1_sign;
       s2_sig <= norm[ACC_W-1:3];
       s2_round_up <= round_up;
@@ -70,7 +72,8 @@ module bza_wb_tofp
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      if (s2_zero) begin
+      // a biased exponent of 0 is kept only when the rounding carries into 2^-1022
+      if (s2_zero || (s2_edge && !rounded[FP64_FRAC_W+1])) begin
         out_value <= '0;
       end else begin
         out_value <= {

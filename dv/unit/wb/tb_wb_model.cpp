@@ -39,7 +39,7 @@ struct Partition {
   std::array<RowState, kRows> rows;
 };
 
-enum Kind { kRandom, kTies, kSubnormal, kOverflow, kZeros, kLseRange, kLseFine, kSkip, kUnderflow };
+enum Kind { kRandom, kTies, kSubnormal, kOverflow, kZeros, kLseRange, kLseFine, kSkip, kUnderflow, kBelowNormal };
 
 struct Job {
   int qtok = 1;
@@ -104,9 +104,14 @@ void build_tables() {
   }
 }
 
+// rounded to 53 bits, and +0 below the smallest normal value
 double to_double(const Acc& acc, uint32_t offset) {
   if (acc.empty || acc.value == 0) return 0.0;
-  return std::ldexp((double)acc.value, acc.exp - (int)offset);
+  int top;
+  const double fraction = std::frexp((double)acc.value, &top);
+  const int scale = acc.exp - (int)offset;
+  if (top - 1 + scale < -1022) return 0.0;
+  return std::ldexp(fraction, top + scale);
 }
 
 // exact quotient rounded once to BF16
@@ -201,6 +206,26 @@ Acc make_value(int length, int target, uint32_t offset, bool negative) {
   return acc;
 }
 
+// far below 2^-1022, on either side of it, or normal
+Acc make_below_normal(int sum_target, uint32_t offset) {
+  const bool negative = draw(0, 1) != 0;
+  switch (draw(0, 3)) {
+    case 0:
+      return make_value((int)draw(1, 55), -(int)(draw(0, 1) ? draw(1023, 1080) : draw(1081, 60000)), offset, negative);
+    case 1:
+      return make_value((int)draw(40, 55), -1022 - (int)draw(0, 1), offset, negative);
+    case 2: {
+      // all ones just below 2^-1022, which only 54 and 55 bits round up to it
+      const int length = (int)draw(50, 55);
+      Acc acc = make_value(length, -1023, offset, negative);
+      acc.value = (int64_t)((1ull << length) - 1) * (negative ? -1 : 1);
+      return acc;
+    }
+    default:
+      return make_value((int)draw(1, 55), sum_target + (int)draw(0, 40) - 20, offset, negative);
+  }
+}
+
 Acc make_exact(int64_t value, int power, uint32_t offset) {
   Acc acc;
   acc.empty = value == 0;
@@ -260,6 +285,10 @@ void fill_row(RowState& row, Kind kind, bool allow_empty) {
     row.ref_max = 1 - exponent;
   }
   for (int lane = 0; lane < kLanes; lane++) {
+    if (kind == kBelowNormal) {
+      row.acc[lane] = make_below_normal(sum_target, row.offset);
+      continue;
+    }
     int target;
     switch (kind) {
       case kSubnormal:
@@ -430,6 +459,12 @@ int wb_build(int seed, int qtok_limit) {
   // write error on an output row of a combined job
   const int output_row = (int)draw(0, 8 * special[11].qtok - 1);
   special[11].write_error = special[11].out_ptr + 256 * (uint64_t)output_row + 64 * draw(0, 3);
+  // accumulators below the fp64 normal range, direct and combined, drawn last so that
+  // the jobs above keep their data
+  for (int count : {1, 3}) {
+    build_job(index++, count, kBelowNormal);
+    expect_job(jobs.back());
+  }
   return (int)jobs.size();
 }
 
