@@ -356,9 +356,16 @@ scales from the smallest to the largest normal FP32 value, alone, in fixed pairs
 large K scale and a small V scale, and in 36 random pairs, to the second page of
 jobs of 48 tokens, and compares every output and log-sum-exp value with the model.
 Float64 attention is not applied, because the scores of a large K scale saturate as
-the specification states. It fails as a known issue: with a K scale of 0x44DFE13B
-and a V scale of 0x08CCB753, job 56 ends OK and writes 0x4044 for row 5, dimension
-73, where the model writes +0.
+the specification states. With a K scale of 0x44DFE13B and a V scale of 0x08CCB753,
+row 5 of job 56 has a lane whose value at the end of the partition lies far below
+2^-1022, and its output element must be +0, as the model writes it.
+
+``scale_stale_lane_underflow`` repeats that case in its smallest form. The maximum of
+every row rises at the second token by 522 to 32,383, and two lanes have V zero from
+then on, so their partition values lie from 2^-522 down to 2^-32383. It runs one job
+of two tokens and one of 18 tokens in two partitions of 16, whose partials are
+compared byte for byte in scratch, and every output element of the two lanes must
+be a zero.
 
 The CI list was run once with these rules and tests on the ROWS=32 runner
 (``+jobs=3``), on the shared machine at a load average near 20. Its 130 lines ran

@@ -74,7 +74,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 129 of 131 pass; `append_overlap_five_jobs` and `scale_extremes` fail as known issues | all | `make test` |
+| top-level tests, CI list | 129 of 131 passed in the last run of the whole list, `append_overlap_five_jobs` and `scale_extremes` failing as known issues. Since the fix of drained values below 2^-1022, `scale_extremes` and the added `scale_stale_lane_underflow` pass, run with the scale, split and numerics tests only | all | `make test` |
 | unit testbenches | 11 of 11 pass | all | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines) | 66 lines decided: all 40 ROWS=8 lines and 25 ROWS=32 lines pass, seed 16 on ROWS=32 fails (see Known issues); ROWS=32 seeds 23 and 28 to 40 not decided | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
@@ -305,11 +305,6 @@ before.
   counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
   from reset to the first write and at times later while responses are still in their
   latency, but never while `bvalid` is high.
-- `scale_extremes` fails: a job whose second page has a K scale of 0x44DFE13B and a V
-  scale of 0x08CCB753 ends OK with one output element written as 0x4044 (3.06) where the
-  model writes +0. The same kind of difference, an output of a few units against +0 in
-  the model and in float64 attention, was seen in short jobs whose last page had a scale
-  word left at random memory contents. The cause has not been traced.
 - The write-back unit misses timing before placement (`make synth-wb`): worst slack
   -1.12 ns at 3.0 ns, total -237.9 ns over 259 endpoints, 247 of them in the
   combiner's region buffer (`u_comb.u_buf`, from the copy of the read order `order_rd`
