@@ -249,12 +249,17 @@ and test, and counts only if the test passes.
 | with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), every other process held off those cores | passed | 74 min 24 s |
 | with coverage: 8 cores, no other jobs, the same RTL without the 15 tests of queued jobs and combines | passed | 28 min 17 s |
 | with coverage: 8 cores, the present RTL and tests without `scale_extremes`, with a model compile and two short tests beside it (load average about 12) | passed | 34 min 27 s |
+| with coverage: 8 cores, the CI run of commit 270cf6b (other load on the machine not recorded) | passed | 19 min 37 s |
+| with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), commit 270cf6b, other work on the remaining six cores | passed | 58 min 22 s |
 
-The limits are 30 minutes on 8 cores and 90 minutes on two cores. The present tree
-has not been timed on an idle machine or on two cores, and its one 8-core run, with
-other work beside it, took 34 min 27 s, over the 8-core limit. The combine tests added
-since the earlier runs (`combine_n4_writes`, `combine_read_rate_whole` and the long
-combines, 5 to 7 minutes each on the ROWS=32 model) account for most of the growth. In the run with
+The limits are 30 minutes on 8 cores and 90 minutes on two cores. Commit 270cf6b,
+which holds every combine test of the present list, took 19 min 37 s in its CI run on 8
+cores and 58 min 22 s on two cores. In the two-core run 129 top-level tests passed, the
+two listed known issues failed as listed, the 11 unit testbenches, the proofs and the
+coverage report passed, and 29 mutants were killed and 3 proved equivalent. Its earlier
+8-core run of 34 min 27 s had other work beside it. The combine tests at ROWS=32
+(`combine_n4_writes`, `combine_read_rate_whole` and the long combines, 5 to 7 minutes
+each) take most of the time added since the runs before them. In the first run with
 coverage every test, unit testbench, proof and mutant passed, and the coverage report
 refused the empty data file of `axi_mem_return_policies`, which builds no model. The
 harness now marks such a test in its log and the report leaves it out. That report,
@@ -312,9 +317,6 @@ before.
   rebuilt as a background engine after the previous synthesis of the unit, and its
   buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
   rebuilt combiner.
-- `make ci` took 34 min 27 s on 8 cores with other work beside it, over its 30-minute
-  limit (see Building and testing). It has not been timed on this tree on an idle
-  machine or on two cores.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
