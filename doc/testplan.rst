@@ -378,6 +378,71 @@ cycles of every test, but in no cycle with ``bvalid`` high. ``slot_reuse_faults`
 ``combine_n4_writes`` 426 s of wall time in that run, because a combine of 120
 partitions of 32 rows writes and reads about 130,000 scratch beats.
 
+Metadata reads
+--------------
+
+These top-level tests load the block's metadata reads (descriptors, block-table
+lines, scale pairs, Q and append sources) where requesters hold answers that they
+cannot take yet, where response space is taken again at once, where a job is killed
+with reads in flight, and where a read is cut at a 4 KB boundary. Every job is
+checked against the reference model, and the tests that need n = 4 run on the
+ROWS=32 harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``hub_reservation_wait_full_table``
+     - job A appends position 16 and opens its page, and job B of the same sequence
+       (n = 4) reads line 16, with every first beat at 167 cycles and A's line-16
+       write responses 2,500 cycles later still. Six jobs of n = 4 precede them, and
+       a second such pair and 80 jobs of n = 4 and one to three partitions of 64
+       tokens follow, so the job table is full while B waits. 1,500 cycles into the
+       wait the test requires undelivered descriptors, at least four Q bursts of
+       younger jobs issued, and no read of line 16. Both pairs and every other job
+       must complete exactly.
+   * - ``hub_slow_readers_beside_combine``
+     - a job of 64 partitions of 16 tokens combines while software keeps 72 decode
+       jobs with appends pending, so the job table is full half way through the
+       combine. Between the first and the last scratch read every port carries a
+       metadata burst other than scratch within every 2,000 cycles, and descriptor,
+       block-table, scale-pair, Q and source reads each recur within 10,000 cycles,
+       as do decode records.
+   * - ``hub_scale_pair_errors_reused``
+     - two batches of 48 jobs of 2 to 8 blocks on their own sequences, with a first
+       beat after 1 to 4 cycles and no R stalls. One job in three has SLVERR or
+       DECERR on one of its scale pairs and must end READ_ERROR, a few others have
+       a NaN V scale and must end SCALE_FAULT, and the rest must end OK. The read
+       error, failed and OK counters must equal those counts, and ten clean jobs
+       follow.
+   * - ``hub_abort_query_error_next_sequence``
+     - a job of n = 4 and three partitions whose Q is answered 800 cycles late, with
+       SLVERR on the last beat of its last row, is aborted once its first Q burst is
+       issued, and in a second run once four are. Jobs of two other sequences,
+       submitted right after the abort, must end OK and exact while the late Q beats
+       arrive. The aborted job ends ABORTED, the first-error log names it, and the
+       read error counter stays at zero.
+   * - ``hub_split_4k_error_address``
+     - Q blocks that start 2 or 30 beats below a 4 KB boundary, clean and with
+       SLVERR on the first beat above the boundary, on the last beat, or on the
+       twenty-first beat above it, then an append source that starts 2 beats below
+       a boundary with SLVERR on its first beat above it. ``ERR_ADDR`` must be
+       the boundary address for an error on the first beat above it, and otherwise
+       the first address of the burst that carried the error, which must not lie
+       below the boundary. A descriptor ring of 8 entries with a 4 KB boundary
+       before slot 3 is filled by one doorbell per pass, with SLVERR on slot 3 and
+       then on slot 5, and ``ERR_ADDR`` must be the descriptor's own address.
+
+The five tests were run once through the list runner (``+jobs=3``) on the shared
+machine, and all of them passed. The longest took 52 s of wall time
+(``hub_reservation_wait_full_table``). In ``hub_slow_readers_beside_combine`` the
+longest stretch of a port without a metadata burst other than scratch was 377
+cycles, and the longest without a descriptor read 1,487 cycles. No test was run
+against a design with a planted fault, so what each of them catches has not been
+measured.
+
 Soak runs
 ---------
 
