@@ -74,8 +74,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list, both builds, on the RTL with the metadata hub change | 129 of 131 pass; `append_overlap_five_jobs` and `scale_extremes` fail as known issues | all | `make test` |
-| unit testbenches | `tb_fetch`, `tb_walker` and `tb_comb` pass on the RTL with the metadata hub change, the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90); the other 8 passed before that change and were not rerun | all | `make unit` |
+| top-level tests, CI list, both builds | 129 of 131 passed on the RTL with the metadata hub change before the fix of drained values below 2^-1022, `append_overlap_five_jobs` and `scale_extremes` failing as known issues. Since that fix, `scale_extremes` and the added `scale_stale_lane_underflow` pass, run with the scale, split and numerics tests only | all | `make test` |
+| unit testbenches | 11 of 11 pass. `tb_fetch`, `tb_walker` and `tb_comb` were rerun on the RTL with the metadata hub change, the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90). The other 8 contain no fetch RTL and were not rerun | all | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines) | 66 lines decided: all 40 ROWS=8 lines and 25 ROWS=32 lines pass, seed 16 on ROWS=32 fails (see Known issues); ROWS=32 seeds 23 and 28 to 40 not decided | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached, rerun on the RTL with the metadata hub change | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
@@ -249,12 +249,17 @@ and test, and counts only if the test passes.
 | with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), every other process held off those cores | passed | 74 min 24 s |
 | with coverage: 8 cores, no other jobs, the same RTL without the 15 tests of queued jobs and combines | passed | 28 min 17 s |
 | with coverage: 8 cores, the present RTL and tests without `scale_extremes`, with a model compile and two short tests beside it (load average about 12) | passed | 34 min 27 s |
+| with coverage: 8 cores, the CI run of commit 270cf6b (other load on the machine not recorded) | passed | 19 min 37 s |
+| with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), commit 270cf6b, other work on the remaining six cores | passed | 58 min 22 s |
 
-The limits are 30 minutes on 8 cores and 90 minutes on two cores. The present tree
-has not been timed on an idle machine or on two cores, and its one 8-core run, with
-other work beside it, took 34 min 27 s, over the 8-core limit. The combine tests added
-since the earlier runs (`combine_n4_writes`, `combine_read_rate_whole` and the long
-combines, 5 to 7 minutes each on the ROWS=32 model) account for most of the growth. In the run with
+The limits are 30 minutes on 8 cores and 90 minutes on two cores. Commit 270cf6b,
+which holds every combine test of the present list, took 19 min 37 s in its CI run on 8
+cores and 58 min 22 s on two cores. In the two-core run 129 top-level tests passed, the
+two listed known issues failed as listed, the 11 unit testbenches, the proofs and the
+coverage report passed, and 29 mutants were killed and 3 proved equivalent. Its earlier
+8-core run of 34 min 27 s had other work beside it. The combine tests at ROWS=32
+(`combine_n4_writes`, `combine_read_rate_whole` and the long combines, 5 to 7 minutes
+each) take most of the time added since the runs before them. In the first run with
 coverage every test, unit testbench, proof and mutant passed, and the coverage report
 refused the empty data file of `axi_mem_return_policies`, which builds no model. The
 harness now marks such a test in its log and the report leaves it out. That report,
@@ -300,6 +305,17 @@ before.
   (0.494) were last measured before the metadata hub change. `doc/microarchitecture.rst`
   (Performance) gives the account of each run. The perf tests are in
   `dv/tests/cases/known_issues.list`.
+- The specification does not say whether `bready` is asserted in every cycle. The harness
+  counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
+  from reset to the first write and at times later while responses are still in their
+  latency, but never while `bvalid` is high.
+- The write-back unit misses timing before placement (`make synth-wb`): worst slack
+  -1.12 ns at 3.0 ns, total -237.9 ns over 259 endpoints, 247 of them in the
+  combiner's region buffer (`u_comb.u_buf`, from the copy of the read order `order_rd`
+  to the received-beat flags `received`) and 12 in its read engine. The combiner was
+  rebuilt as a background engine after the previous synthesis of the unit, and its
+  buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
+  rebuilt combiner.
 - A tail scale-pair read of the append path (requester 5 of the metadata hub) that the
   write tracker holds is issued even after an older failed append of the sequence has
   marked its job, because the hub exempts that requester from every kill. The read
