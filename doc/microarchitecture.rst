@@ -1515,7 +1515,7 @@ With four query tokens the 128-token jobs read 0.590 tokens per cycle, against
 0.497 before the hub change. Metadata takes 20.5% of the R-channel cycles, and 7.5
 of the 32 response regions hold answered data on average. The idle cycles are 53% in
 state 1, 19% in state 5 (credit, 95% of them waiting for a query credit) and 13% in
-state 6, and state 4 fell from 36% of the idle cycles to 31 cycles. A partition's Q
+state 6. State 4 has 31 idle cycles, where it had 36% of them before. A partition's Q
 beats are all in 393 cycles after its last Q request, and the append slot lives
 823.0 cycles, a bound of 0.622. The whole-burst run and the 64-job run were not
 repeated on this design.
