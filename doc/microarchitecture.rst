@@ -1285,7 +1285,7 @@ deepened (see Metadata IDs freed at the last beat and Block queue).
      - ``perf_decode_batch_n1``, ``perf_decode_batch_n1_whole``
    * - decode batch, 64 sequences, 1K to 32K, n = 4
      - ROWS=32
-     - 0.755, before the hub change
+     - 0.754
      - 0.805, before the hub change
      - 0.90
      - ``perf_decode_batch_n4``, ``perf_decode_batch_n4_whole``
@@ -1321,12 +1321,12 @@ state 1.
    * - Cycles
      - n = 1
      - n = 1, whole bursts
-     - n = 4, before the hub change
+     - n = 4
      - n = 4, whole bursts, before the hub change
    * - KV beat
      - 77.3%
      - 84.9%
-     - 75.5%
+     - 75.4%
      - 80.5%
    * - metadata beat
      - 2.2%
@@ -1341,42 +1341,42 @@ state 1.
    * - idle
      - 11.7%
      - 3.0%
-     - 10.9%
+     - 11.0%
      - 5.0%
    * - idle, 0 issuing
      - 84,369
      - 21,521
-     - 73,812
+     - 74,795
      - 31,113
    * - idle, 1 no slot
      - 573,011
      - 122,334
-     - 500,821
+     - 506,002
      - 183,990
    * - idle, 2 meta limit
      - 5,310
      - 5,536
-     - 10,817
+     - 10,882
      - 11,771
    * - idle, 3 no block
      - 326
      - 308
-     - 281
+     - 277
      - 259
    * - idle, 4 scale wait
      - 0
      - 44
-     - 316
+     - 9
      - 17,907
    * - idle, 5 credit
      - 218
      - 101
-     - 1,503
+     - 1,414
      - 1,305
    * - idle, 6 no partition
      - 6,359
      - 5,611
-     - 12,560
+     - 12,292
      - 11,607
    * - idle, 8 no grant
      - 8
@@ -1386,7 +1386,7 @@ state 1.
    * - idle, 9 queue full
      - 0
      - 0
-     - (in state 1)
+     - 0
      - (in state 1)
 
 .. list-table:: R-channel cycles and idle cycles by state, 128-token jobs
@@ -1495,9 +1495,10 @@ the old rows were read reached 0.797 and 0.829. A slot's next burst now begins i
 memory latency only after the old rows are read, so that latency no longer overlaps
 the read-out, which is the likely cause of the lower interleaved rate.
 
-With four query tokens the decode batch read 0.755 tokens per cycle (0.805 with
-whole bursts) before the hub change, with 83% of its idle cycles in state 1. It has
-not been run since.
+With four query tokens the decode batch reads 0.754 tokens per cycle, against 0.755
+before the hub change, and 84% of its idle cycles are in state 1. Its metadata reads
+take 4.7% of the R-channel cycles and all 16 IDs are busy in 0.2% of its cycles, so
+the hub does not limit it. The whole-burst run was not repeated on this design.
 
 The 128-token jobs read 0.732 tokens per cycle with interleaved returns and 0.748
 with whole bursts, against 0.703 and 0.662 before the hub change. Their scale-pair

@@ -86,7 +86,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | row maximum moving mid-page, before the metadata hub change | 3514 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
 | decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.773 tokens per cycle; 0.772 before the metadata hub change | 0.90 | `perf_decode_batch_n1` in `make perf` |
 | decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.849 tokens per cycle; 0.839 before the metadata hub change | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
-| decode batch, n = 4, ROWS=32 build, before the metadata hub change | 0.755 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| decode batch, n = 4, ROWS=32 build | 0.754 tokens per cycle; 0.755 before the metadata hub change | 0.90 | `perf_decode_batch_n4` in `make perf` |
 | decode batch, n = 4, whole-burst returns, ROWS=32 build, before the metadata hub change | 0.805 tokens per cycle | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.732 tokens per cycle; 0.703 before the metadata hub change | 0.75 | `perf_short_jobs_n1` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle; 0.662 before the metadata hub change | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
@@ -299,10 +299,10 @@ before.
   its last beat and the block queue of the KV burst issue holds 32 entries, their
   idle cycles wait mostly for reorder slots, and the four append slots, held 680 and
   667 cycles on average, bound the rate at 0.753 and 0.768 in the two runs. At n = 4
-  the short jobs reach 0.590, and the Q and metadata reads of a 128-token job leave a
-  ceiling of 0.67 under the memory model. The decode batch at n = 4 (0.755, 0.805
-  with whole-burst returns) and the short jobs at n = 4 with whole-burst returns
-  (0.494) were last measured before the metadata hub change. `doc/microarchitecture.rst`
+  the decode batch reaches 0.754 and the short jobs 0.590, and the Q and metadata
+  reads of a 128-token job leave a ceiling of 0.67 under the memory model. The n = 4
+  runs with whole-burst returns (0.805 for the decode batch, 0.494 for the short jobs)
+  were last measured before the metadata hub change. `doc/microarchitecture.rst`
   (Performance) gives the account of each run. The perf tests are in
   `dv/tests/cases/known_issues.list`.
 - The specification does not say whether `bready` is asserted in every cycle. The harness
