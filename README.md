@@ -74,7 +74,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list, both builds | 129 of 131 passed on the RTL with the metadata hub change before the fix of drained values below 2^-1022, `append_overlap_five_jobs` and `scale_extremes` failing as known issues. Since that fix, `scale_extremes` and the added `scale_stale_lane_underflow` pass, run with the scale, split and numerics tests only | all | `make test` |
+| top-level tests, CI list, both builds | 136 of 137 pass, with the metadata hub change and the round-robin assertion of its checker; `append_overlap_five_jobs` fails as a known issue | all | `make test` |
 | unit testbenches | 11 of 11 pass. `tb_fetch`, `tb_walker` and `tb_comb` were rerun on the RTL with the metadata hub change, the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90). The other 8 contain no fetch RTL and were not rerun | all | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines) | 66 lines decided: all 40 ROWS=8 lines and 25 ROWS=32 lines pass, seed 16 on ROWS=32 fails (see Known issues); ROWS=32 seeds 23 and 28 to 40 not decided | all | `make soak` (part of its list) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached, rerun on the RTL with the metadata hub change | proved | `make formal` |
