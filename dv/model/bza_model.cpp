@@ -360,6 +360,7 @@ JobResult JobRun::run(SequenceState &seqs) {
   ok = ok && write_outputs(rows);
 
   JobResult result{status_, committed_, saturations_, std::move(append_writes_)};
+  result.append_undecided = committed_ && status_ != kOk;
   if (ok)
     for (auto &write : result_writes_) result.writes.push_back(std::move(write));
   return result;

@@ -33,6 +33,10 @@ struct JobResult {
   bool append_committed;
   uint32_t saturations;
   std::vector<Write> writes;  // outputs, log-sum-exp, scratch partials, appended K/V bytes, scale pairs
+  // The job failed after its append had succeeded. The block may instead have failed the append
+  // with the job, before the append reserved its tracker entries, which leaves no append write,
+  // no saturation, a clear committed bit and the sequence's append-failed flag set.
+  bool append_undecided = false;
 };
 
 struct SequenceState {

@@ -1337,7 +1337,9 @@ void test_append_failures() {
     c.inject(scene, desc);
     const JobResult result = scene.run(desc);
     const std::string name = std::string("append: ") + c.name;
-    check(result.status == c.status && !result.append_committed && scene.seqs.append_failed[6], name + " fails it");
+    check(result.status == c.status && !result.append_committed && !result.append_undecided &&
+              scene.seqs.append_failed[6],
+          name + " fails it");
     if (c.writes_issued)
       check(result.writes.size() == 4 &&
                 find_write(result, k_page_addr(scene, desc, 1) + kPageBytes) == nullptr,
@@ -1358,8 +1360,21 @@ void test_append_then_attention_error() {
   scene.errors.push_back(ErrorRange{line, line + 64, false});
   const JobResult result = scene.run(desc);
   check(result.status == kReadError && result.append_committed && !scene.seqs.append_failed[6] &&
-            result.writes.size() == 2,
-        "KV read error after the append keeps the append committed");
+            result.writes.size() == 2 && result.append_undecided,
+        "KV read error after the append keeps the append committed, and leaves its outcome open");
+
+  Scene query;
+  const auto drafts = query.make(JobSpec{6, 0, 3, 40, true});
+  const uint64_t row = fields(drafts).query_ptr + kQueryRowBytes * 17;
+  query.errors.push_back(ErrorRange{row, row + 64, false});
+  const JobResult failed = query.run(drafts);
+  check(failed.status == kReadError && failed.append_committed && failed.append_undecided &&
+            !query.seqs.append_failed[6] && failed.writes.size() == 6,
+        "Q read error of an append job leaves its append's outcome open");
+
+  Scene clean;
+  const JobResult ok = clean.run(clean.make(JobSpec{6, 0, 1, 40, true}));
+  check(ok.status == kOk && ok.append_committed && !ok.append_undecided, "a job that ends OK decides its append");
 
   Scene invalid;
   auto bad = invalid.make(JobSpec{6, 0, 1, 40, true});
