@@ -73,6 +73,7 @@ void Scoreboard::reset() {
     retired_.push_back(std::move(job));
   }
   active_.clear();
+  append_jobs_.clear();
   for (auto it = regions_.begin(); it != regions_.end();)
     it = (it->second.job && it->second.job->discarded) ? regions_.erase(it) : std::next(it);
   burst_appends_.clear();
@@ -129,6 +130,7 @@ Job *Scoreboard::claim_append_write(uint64_t lo, uint64_t hi, uint64_t burst_ser
                  claimed->job->index, it->first, writer.job->index);
     }
     claimed->state = WriteState::Issued;
+    if (claimed->job->times.write == 0) claimed->job->times.write = cycle_;
     burst_appends_[burst_serial].emplace_back(it->first, claimed->job);
     if (owner && owner != claimed->job)
       TB_ERROR("one write beat at 0x%" PRIx64 " covers appended lines of jobs %u and %u", lo, owner->index,
@@ -257,6 +259,7 @@ Job &Scoreboard::register_job(uint16_t index, const Descriptor &desc, const Conf
   }
 
   run_model(job);
+  if (job.valid && desc.append()) append_jobs_.push_back(&job);
   active_[index] = std::move(owned);
   return job;
 }
@@ -275,7 +278,52 @@ void Scoreboard::run_model(Job &job) {
     TB_ERROR("reference model failed on job %u: %s", job.index, failure.what());
     return;
   }
-  for (const auto &write : job.model.writes) ref_.write(write.addr, write.data.data(), write.data.size());
+  const uint64_t pool_end = job.cfg.pool_base + uint64_t{kPageBytes} * job.cfg.pool_pages;
+  const uint64_t scale_end = job.cfg.scale_base + 4 * uint64_t{job.cfg.pool_pages};
+  for (const auto &write : job.model.writes) {
+    const bool append_data = (write.addr >= job.cfg.pool_base && write.addr < pool_end) ||
+                             (write.addr >= job.cfg.scale_base && write.addr < scale_end);
+    if (append_data) {
+      bza_model::Write before{write.addr, std::vector<uint8_t>(write.data.size())};
+      ref_.read(write.addr, before.data.data(), before.data.size());
+      job.append_undo.push_back(std::move(before));
+    }
+    ref_.write(write.addr, write.data.data(), write.data.size());
+  }
+}
+
+// Q, source and appended table lines of the pending append jobs; beat -1 is the address handshake
+void Scoreboard::track_append_reads(const ReadBurst &burst, int beat, uint8_t resp) {
+  const uint64_t lo = beat < 0 ? burst.addr : burst.beat_addr(beat);
+  const uint64_t hi = beat < 0 ? burst.end() : lo + burst.beat_bytes();
+  const bool error = resp == kRespSlverr || resp == kRespDecerr;
+  for (Job *job : append_jobs_) {
+    if (job->times.descriptor == 0) continue;
+    const Descriptor &desc = job->desc;
+    const uint32_t first = desc.len - desc.n();
+    const uint64_t query_end = desc.query_ptr + uint64_t{kQueryRowBytes} * 8 * desc.n();
+    const uint64_t source_end = desc.source_ptr + uint64_t{kSourceTokenBytes} * desc.n();
+    const uint64_t table_lo = desc.table_ptr + 64 * uint64_t{first / 256};
+    const uint64_t table_hi = desc.table_ptr + 64 * uint64_t{(desc.len - 1) / 256 + 1};
+    const uint64_t table_end = desc.table_ptr + 4 * uint64_t{(desc.len + kPageTokens - 1) / kPageTokens};
+    const bool query = lo < query_end && hi > desc.query_ptr;
+    const bool source = lo < source_end && hi > desc.source_ptr;
+    const bool appended_table = lo < table_hi && hi > table_lo;
+    const bool table = lo < table_end && hi > desc.table_ptr;
+    Job::AppendTimes &times = job->times;
+    if (beat < 0) {
+      if (query && times.query_issue == 0) times.query_issue = cycle_;
+      if (source && times.source_issue == 0) times.source_issue = cycle_;
+      if (appended_table && times.table_issue == 0) times.table_issue = cycle_;
+      continue;
+    }
+    if (source) times.source_beat = cycle_;
+    if (appended_table && times.table_beat == 0 && beat == burst.len) times.table_beat = cycle_;
+    if (error && (query || source || table) && times.error == 0) {
+      times.error = cycle_;
+      times.error_addr = lo;
+    }
+  }
 }
 
 void Scoreboard::doorbell(uint16_t prod) {
@@ -287,6 +335,7 @@ void Scoreboard::doorbell(uint16_t prod) {
 
 void Scoreboard::on_read_address(const ReadBurst &burst) {
   if (keep_read_log) reads.push_back(ReadLog{cycle_, burst.port, burst.id, burst.addr, burst.end()});
+  if (burst.id >= 8 && !append_jobs_.empty()) track_append_reads(burst, -1, 0);
 
   bool shared = false;
   for (const auto &[lo, hi] : shared_reads)
@@ -315,6 +364,8 @@ void Scoreboard::on_read_address(const ReadBurst &burst) {
                  desc_announced_);
       } else if (!desc_read_ahead_.insert(index).second) {
         TB_ERROR("descriptor %u read twice", index);
+      } else if (const auto found = active_.find(index); found != active_.end()) {
+        found->second->times.descriptor = cycle_;
       }
       while (desc_read_ahead_.erase(desc_fetched_) != 0) desc_fetched_++;
     }
@@ -345,6 +396,7 @@ void Scoreboard::on_read_address(const ReadBurst &burst) {
 
 void Scoreboard::on_read_beat(const ReadBurst &burst, int beat, uint8_t resp) {
   if (burst.id < 8) kv_beats++;
+  if (burst.id >= 8 && !append_jobs_.empty()) track_append_reads(burst, beat, resp);
   if (resp == kRespSlverr || resp == kRespDecerr)
     read_errors.push_back(ErrorBeat{cycle_, burst.addr, burst.end(), burst.beat_addr(beat)});
 }
@@ -495,8 +547,19 @@ void Scoreboard::on_write_response(const WriteBurst &burst) {
   if (burst.resp == kRespSlverr || burst.resp == kRespDecerr) info.job->write_errors++;
 }
 
+// The model runs a job's append ahead of its other reads, so a job that fails after the model's
+// append committed may also have failed it in the block, before the append reserved its tracker
+// entries. An abort is outside the model and leaves the same choice.
+bool Scoreboard::append_failed_with_job(const Job &job) const {
+  const Record &record = job.record;
+  if (!job.model_ran || !job.desc.append() || record.committed()) return false;
+  if (record.status == kOk || record.status == kDependency) return false;
+  return job.model.append_undecided || (job.model.append_committed && record.status == kAborted);
+}
+
 void Scoreboard::check_status(Job &job) {
   const Record &record = job.record;
+  const bool failed_append = append_failed_with_job(job);
   if (!job.expect.status.empty()) {
     if (std::find(job.expect.status.begin(), job.expect.status.end(), record.status) ==
         job.expect.status.end())
@@ -515,6 +578,8 @@ void Scoreboard::check_status(Job &job) {
     if (record.committed() != (job.expect.committed != 0))
       TB_ERROR("job %u append-committed %d, expected %d", job.index, record.committed() ? 1 : 0,
                job.expect.committed);
+  } else if (failed_append) {
+    // the writes and the sequence are checked when the record is taken
   } else if (job.model_ran && job.expect.status.empty()) {
     if (record.committed() != job.model.append_committed)
       TB_ERROR("job %u append-committed %d, the model says %d", job.index, record.committed() ? 1 : 0,
@@ -527,12 +592,73 @@ void Scoreboard::check_status(Job &job) {
     if (record.saturations != job.expect.saturations)
       TB_ERROR("job %u reports %u saturations, expected %" PRId64, job.index, record.saturations,
                job.expect.saturations);
+  } else if (failed_append) {
+    if (record.saturations != 0)
+      TB_ERROR("job %u reports %u saturations with its append failed before any write", job.index,
+               record.saturations);
   } else if (job.model_ran && job.expect.status.empty()) {
     if (record.saturations != job.model.saturations)
       TB_ERROR("job %u reports %u saturations, the model says %u", job.index, record.saturations,
                job.model.saturations);
   } else if (!job.desc.append() && record.saturations != 0) {
     TB_ERROR("job %u without append reports %u saturations", job.index, record.saturations);
+  }
+}
+
+// A committed append has every line written. An append that failed with its job wrote none.
+void Scoreboard::check_append_writes(const Job &job) {
+  const bool committed = job.record.committed();
+  int wrong = 0;
+  for (uint64_t key : job.append_keys) {
+    const auto found = append_lines_.find(key);
+    if (found == append_lines_.end()) continue;
+    for (const auto &writer : found->second.writers) {
+      if (writer.job != &job) continue;
+      const bool bad = committed ? writer.state != WriteState::Done : writer.state != WriteState::Due;
+      if (!bad || ++wrong > 4) continue;
+      if (committed)
+        TB_ERROR("job %u reports its append committed without writing 0x%" PRIx64, job.index, key);
+      else
+        TB_ERROR("job %u ended %s with append-committed 0, but its append wrote 0x%" PRIx64, job.index,
+                 status_name(job.record.status), key);
+    }
+  }
+  if (wrong > 4) TB_ERROR("job %u: %d append lines against its committed bit", job.index, wrong);
+}
+
+// The block failed the append of an ended job, so the sequence's flag is set and every younger
+// job of the sequence still pending waits behind an append that never reserved. Those jobs end
+// with DEPENDENCY without reading, and the model's append writes of all of them are undone.
+void Scoreboard::follow_failed_append(Job &job) {
+  const Job::AppendTimes &times = job.times;
+  TB_INFO("job %u (sequence %u, len %u, n %d) ended %s with its append failed: descriptor read %" PRIu64
+          ", last older record of the sequence %" PRIu64 ", Q issued %" PRIu64 ", error beat %" PRIu64 " at 0x%" PRIx64
+          ", appended table lines issued %" PRIu64 " and returned %" PRIu64 ", source issued %" PRIu64
+          " and returned %" PRIu64 ", first append write %" PRIu64 " (0: none)",
+          job.index, job.desc.seq, job.desc.len, job.desc.n(), status_name(job.record.status), times.descriptor,
+          times.older_record, times.query_issue, times.error, times.error_addr, times.table_issue, times.table_beat,
+          times.source_issue, times.source_beat, times.write);
+  sequences_.append_failed[job.desc.seq] = true;
+
+  std::vector<Job *> undone = {&job};
+  for (auto &[index, pending] : active_) {
+    Job &younger = *pending;
+    if (younger.serial <= job.serial || younger.desc.seq != job.desc.seq || !younger.valid || younger.expect.unread)
+      continue;
+    const auto &allowed = younger.expect.status;
+    const bool abort = std::find(allowed.begin(), allowed.end(), kAborted) != allowed.end();
+    younger.expect.status = {kDependency};
+    if (abort) younger.expect.status.push_back(kAborted);
+    younger.expect.committed = 0;
+    younger.expect.saturations = 0;
+    younger.expect.reads_kv = false;
+    undone.push_back(&younger);
+  }
+  std::sort(undone.begin(), undone.end(), [](const Job *a, const Job *b) { return a->serial > b->serial; });
+  for (Job *undo : undone) {
+    for (auto it = undo->append_undo.rbegin(); it != undo->append_undo.rend(); ++it)
+      ref_.write(it->addr, it->data.data(), it->data.size());
+    undo->append_undo.clear();
   }
 }
 
@@ -570,6 +696,9 @@ void Scoreboard::complete(Job &job, const Record &record, bool lost) {
   if (record.zero != 0) TB_ERROR("record of job %u has 0x%08x in its zero word", job.index, record.zero);
 
   check_status(job);
+  const bool failed_append = append_failed_with_job(job);
+  if (job.desc.append() && (record.committed() || failed_append)) check_append_writes(job);
+  if (failed_append) follow_failed_append(job);
 
   // the float64 checks see the job's own appended bytes where a younger append
   // of the sequence has already rewritten them
@@ -598,6 +727,9 @@ void Scoreboard::complete(Job &job, const Record &record, bool lost) {
     if (!ok && job.model_ran) compare_writes(job);
   }
   drop_append_writer(job);
+  append_jobs_.erase(std::remove(append_jobs_.begin(), append_jobs_.end(), &job), append_jobs_.end());
+  for (Job *younger : append_jobs_)
+    if (younger->desc.seq == job.desc.seq && younger->serial > job.serial) younger->times.older_record = cycle_;
 
   auto owned = active_.find(job.index);
   order_.push_back(&job);

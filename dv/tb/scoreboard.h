@@ -44,6 +44,25 @@ struct Job {
   };
   std::vector<Segment> segments;   // KV lines the job reads from memory
   std::vector<uint64_t> append_keys;   // its lines in the append-write table
+  // bytes of the reference memory before the model's append writes, to undo an append that failed
+  std::vector<bza_model::Write> append_undo;
+
+  // port cycles of an append job, for the log of a job whose append fails with it
+  // The table is shared by the jobs of a sequence, so a table read is only the job's own when no
+  // older job of the sequence was still pending.
+  struct AppendTimes {
+    uint64_t descriptor = 0;       // its descriptor read; reads before it are not counted
+    uint64_t older_record = 0;     // last record of an older job of the sequence
+    uint64_t query_issue = 0;
+    uint64_t error = 0;            // first error beat of its Q, table or source reads
+    uint64_t error_addr = 0;
+    uint64_t table_issue = 0;      // table lines of the appended positions
+    uint64_t table_beat = 0;
+    uint64_t source_issue = 0;
+    uint64_t source_beat = 0;      // last source beat so far
+    uint64_t write = 0;            // first append write beat
+  };
+  AppendTimes times;
 
   bool done = false;
   bool discarded = false;
@@ -168,7 +187,11 @@ class Scoreboard : public AxiObserver {
   void add_region(uint64_t lo, uint64_t hi, Job *job, Kind kind);
   const Region *region_at(uint64_t addr, uint64_t *start) const;
   void complete(Job &job, const Record &record, bool lost);
+  bool append_failed_with_job(const Job &job) const;
   void check_status(Job &job);
+  void check_append_writes(const Job &job);
+  void follow_failed_append(Job &job);
+  void track_append_reads(const ReadBurst &burst, int beat, uint8_t resp);
   void compare_writes(Job &job);
   void run_model(Job &job);
   void add_append_line(uint64_t lo, uint64_t hi, Job &job);
@@ -194,6 +217,7 @@ class Scoreboard : public AxiObserver {
   uint16_t record_writes_ = 0;
 
   std::map<uint16_t, std::unique_ptr<Job>> active_;
+  std::vector<Job *> append_jobs_;   // pending jobs with append set
   std::vector<std::unique_ptr<Job>> retired_;
   std::vector<const Job *> order_;
   std::map<uint64_t, Region> regions_;
