@@ -192,6 +192,15 @@ These top-level tests of the CI list check rules that cross units.
      - a younger append whose writes wait at a stalled write channel when an older
        append of its sequence fails on a write: DEPENDENCY, not committed, nothing
        of it written
+   * - ``append_query_error_early``, ``append_query_error_late``
+     - an append job (n = 3 on the ROWS=32 harness, 1 on ROWS=8) with a read error
+       on one Q line, followed by a younger append and a reader of its sequence.
+       The error beat arrives before the job's table line and source, whose reads
+       are delayed by 3,000 cycles, or after the append's first write, when the Q
+       read is delayed instead. Early, the append must fail with the job, write
+       nothing and set SEQ_FAILED, the younger jobs end with DEPENDENCY, and after
+       ``SEQ_CLEAR`` the positions are appended again and read. Late, the append
+       must commit with every line written and the younger jobs end OK
 
 Translation ahead of the fetch slot
 -----------------------------------
@@ -444,6 +453,10 @@ that it allows, as follows.
    * - an abort of an append with younger jobs in its chain
      - DEPENDENCY for every younger job when the aborted append is not
        committed, and for none of them when it is
+   * - a job fault on the last job of a chain, when that job appends
+     - the append committed with every line written, or failed with the job:
+       not committed, no append write and no saturation, and DEPENDENCY for
+       every younger job of the sequence
    * - the abort counter
      - at least the ABORTED records and at most the ``ABORT`` writes
 
