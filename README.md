@@ -74,9 +74,9 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 129 of 131 pass; `append_overlap_five_jobs` and `scale_extremes` fail as known issues | all | `make test` |
+| top-level tests, CI list | 129 of 131 pass in the last full run; `append_overlap_five_jobs` and `scale_extremes` fail as known issues. Since then the four `append_query_error` lines were added, and they and the 82 append, abort and error lines of the list were rerun with the present scoreboard: 85 pass and `append_overlap_five_jobs` fails as listed | all | `make test` (part of its list) |
 | unit testbenches | 11 of 11 pass | all | `make unit` |
-| soak, `dv/tests/cases/soak.list` (80 lines) | 66 lines decided: all 40 ROWS=8 lines and 25 ROWS=32 lines pass, seed 16 on ROWS=32 fails (see Known issues); ROWS=32 seeds 23 and 28 to 40 not decided | all | `make soak` (part of its list) |
+| soak, `dv/tests/cases/soak.list` (80 lines), RTL of commit 4247796 | 80 lines run, 80 pass, none fail, none undecided; seed 16 on ROWS=32 passed without the one-hour limit (see below) | all | `make soak`, in three runs (below) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
@@ -113,6 +113,25 @@ At n = 4 the Q, source and other metadata reads of a 128-token job leave a ceili
 of 0.67 tokens per cycle under the memory model, below the 0.75 target.
 The rates count the KV tokens read from memory. Each perf test prints the read-port
 account of `doc/microarchitecture.rst` (Performance).
+
+The soak figures come from three runs on the same RTL (commit 4247796, which no later
+commit changes under `rtl/`). A `make soak` run decided 66 lines, and of those only
+seed 16 on ROWS=32 failed. ROWS=32 seeds 23 and 28 to 40 were then run on their own
+list, two at a time under the one-hour limit of `make soak`, and all 14 passed in 24
+to 3,147 s at a load average of 10 to 24. Both runs used the harness from before the
+scoreboard took either outcome of an append whose job fails, and only seed 16 has
+been rerun on the present one. In seed 16 on ROWS=32, job 27 (sequence 19, length
+23, n = 3) had its Q read issued in cycle 914,228 and took the planted error in cycle
+914,349. Its source was never read and none of its append writes was issued. No port
+event of the job shows a reservation before the error, because the table line of its
+appended positions was also read by older jobs of the sequence, which were pending
+until cycle 991,248. Its record (READ_ERROR, not committed, no saturation) is
+therefore that of an append that failed with its job before reserving, which
+`doc/interface.rst` (Appends) allows. The scoreboard now accepts that outcome and
+checks it (`dv/tb/README.rst`), and seed 16 passes on both builds, ROWS=8 in 279 s
+and ROWS=32 in 4,533 s, run without the limit at a load average of 12 to 20.
+`append_query_error_early` and `append_query_error_late` place such an error before
+the append's table line returns and after its first write, and pass on both builds.
 
 Synthesis uses the stock OpenROAD flow for ASAP7 (Yosys with slang, RVT cells)
 and times each netlist before placement at the slow corner, 3.0 ns clock, on data
@@ -266,18 +285,10 @@ before.
 
 ## Known issues
 
-- `soak_random` seed 16 on the ROWS=32 build fails. It no longer stalls: the run
-  completes all 28 jobs in 991,315 cycles, and a repeat gives the same log. Job 27
-  (sequence 19, n = 3, append set, with a read error planted on one Q line) ends
-  with READ_ERROR as the model does, but reports append-committed 0 where the model
-  expects 1, and none of its append lines was written. The reference model always
-  runs a job's append before its Q read, while `doc/interface.rst` (Appends) lets a
-  job that fails before its append has reserved its tracker entries fail the append
-  too, so the test most likely takes an outcome that depends on timing from the
-  model. Whether the block's Q error came before the reservation was not checked.
-  The same seed passes on the ROWS=8 build. In the `make soak` run this line reached
-  the one-hour wall-clock limit at a load average above 20, and the result above is
-  from reruns without the limit. ROWS=32 seeds 23 and 28 to 40 were not decided.
+- `soak_random` seed 16 on the ROWS=32 build took 4,533 s and 4,907 s in its two
+  latest runs on the loaded machine, over the one-hour limit of `make soak`, so a
+  `make soak` on a loaded machine reports it killed and leaves it undecided. Both
+  runs passed without the limit.
 - `combine_beside_decode` (`make perf`) meets its rate target (the batch at 0.704
   tokens per cycle beside the combine against 0.774 alone) but fails its progress
   check: only 5 batch jobs complete during the combine, with a gap of 38,494 cycles
