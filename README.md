@@ -74,7 +74,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 129 of 131 pass in the last full run; `append_overlap_five_jobs` and `scale_extremes` fail as known issues. Since then the four `append_query_error` lines were added, and they and the 82 append, abort and error lines of the list were rerun with the present scoreboard: 85 pass and `append_overlap_five_jobs` fails as listed | all | `make test` (part of its list) |
+| top-level tests, CI list | 129 of 131 pass in the last full run; `append_overlap_five_jobs` and `scale_extremes` fail as known issues. Since then the four `append_query_error` lines were added, and they and the 82 append, abort and error lines of the list were rerun with the present scoreboard: 85 pass and `append_overlap_five_jobs` fails as listed. The same tests on the other build, where they fit, give 68 of 69 passing, with `append_overlap_five_jobs` failing the same way | all | `make test` (part of its list) |
 | unit testbenches | 11 of 11 pass | all | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines), RTL of commit 4247796 | 80 lines run, 80 pass, none fail, none undecided; seed 16 on ROWS=32 passed without the one-hour limit (see below) | all | `make soak`, in three runs (below) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
