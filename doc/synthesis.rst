@@ -325,6 +325,11 @@ routed netlist.
      - 5
      - pass
      - ``make pnr-xreset-sched-grant``
+   * - append source read ``bza_append_read``
+     - 2,488
+     - 7
+     - pass
+     - ``make pnr-xreset-append-read``
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
@@ -811,11 +816,21 @@ Results
      - +0.052 (0.000)
      - 0
      - 0
+   * - ``make pnr-append-read``
+     - 18,638
+     - 2099.9
+     - 0
+     - +0.161 (0.000)
+     - +0.074 (0.000)
+     - +1.057 (0.000)
+     - +0.046 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
 build in the table passed. The largest peak memory of a step was 5.5 GB, in the
-detailed routing of ``pnr-append-write``.
+detailed routing of ``pnr-append-write`` and of ``pnr-append-read``.
 
 The first seven builds of the table were run one by one with ``make pnr-<build>``, two
 at a time with three threads each, on a shared 8-core machine whose load average was
@@ -829,12 +844,25 @@ of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 4
 minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in the
 detailed routing of ``pnr-front-desc``. The layout of ``pnr-softmax-scale`` was run in
 a third session, in the same way, after a check that every build still elaborates on
-its RTL. Of the 35 builds in ``PNR_BUILDS``, the 18 in the table were run to the end.
-``pnr-append-read`` and ``pnr-append-rsv`` were in layout when these figures were
-taken. ``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
-``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-wb-ser``, ``pnr-walk-prefetch``,
-``pnr-sched-track``, ``pnr-wb-wrq``, ``pnr-walk-out``, ``pnr-sched-queue``,
-``pnr-wb-wr``, ``pnr-wb-comb-read`` and ``pnr-wb-ready`` had not been started.
-``pnr-walk-xlate`` and ``pnr-sched-issue`` were routed on the earlier RTL of their
-units. ``make pnr`` has therefore not been run as a whole, and the write tracker, the
+its RTL.
+
+``pnr-append-read`` was run in a later session on its own with three threads, at a
+load average of 11 to 21 on eight cores. It took 106 minutes, 79 of them in detailed
+routing, at a peak of 5.5 GB in that step. Its worst setup path at the slow corner
+(+0.161 ns) has no register on it. It enters at ``table_slot``, selects that job's
+block-table pointer, adds the offset of the entry and leaves at
+``source_rd.req_addr``, so both port delays of 0.6 ns fall on it. The worst path
+between registers, from ``check_data`` to ``max_group``, has +0.167 ns.
+``pnr-append-rsv`` was started next in the same way and was stopped after 88
+minutes, in the first pass of detailed routing. That pass had worked through 90% of
+the design with 3,896 violations open, and the router used 6.8 GB, more than any
+finished build. The build has no result.
+
+Of the 35 builds in ``PNR_BUILDS``, the 19 in the table were run to the end.
+``pnr-tracker``, ``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-sched-queue``,
+``pnr-sched-track``, ``pnr-walk-prefetch``, ``pnr-walk-out``, ``pnr-wb-ser``,
+``pnr-wb-wrq``, ``pnr-wb-wr``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
+``pnr-wb-comb-read`` and ``pnr-wb-ready`` have not been run. ``pnr-walk-xlate`` and
+``pnr-sched-issue`` were routed on the earlier RTL of their units and have not been
+rerun. ``make pnr`` has therefore not been run as a whole, and the write tracker, the
 write-back unit and the score dot-product tree have no routed build yet.

@@ -175,6 +175,7 @@ those of the builds that drive the top's ports must also be low in reset
 | softmax scale multiplier `bza_mul_add`, 32 x 24 bits, one lane of 32 | 7,796 | 874 | 0 | +1.249 ns | +0.033 ns | +1.869 ns | +0.039 ns | no control output | `make pnr-softmax-scale` |
 | append writer `bza_append_write` | 10,414 | 1,043 | 0 | +0.722 ns | +0.093 ns | +1.290 ns | +0.053 ns | pass, 7 outputs | `make pnr-append-write` |
 | scheduler grant queue `bza_sched_grant` | 15,466 | 2,181 | 0 | +1.339 ns | +0.068 ns | +1.672 ns | +0.052 ns | pass, 5 outputs | `make pnr-sched-grant` |
+| append source read `bza_append_read` | 18,638 | 2,100 | 0 | +0.161 ns | +0.074 ns | +1.057 ns | +0.046 ns | pass, 7 outputs | `make pnr-append-read` |
 
 ## Layout
 
@@ -326,11 +327,11 @@ before.
   reservation then take longer than the first job needs to reach its first output
   write. `append_slots_recycled` shows four jobs overlapping with every slot freed
   before its job ends.
-- Layout (`make pnr`) has routed 18 of its 35 builds, all passing, and `make pnr` has
-  not run as a whole. `append-read` and `append-rsv` were in layout when these figures
-  were taken. `tracker`, `fetch-issue`, `fetch-merge`, `softmax-exp2`, `score-tree`,
-  `wb-ser`, `walk-prefetch`, `sched-track`, `wb-wrq`, `walk-out`, `sched-queue`,
-  `wb-wr`, `wb-comb-read` and `wb-ready` had not been started. `walk-xlate` and
+- Layout (`make pnr`) has routed 19 of its 35 builds, all passing, and `make pnr` has
+  not run as a whole. `append-rsv` was stopped unfinished in detailed routing.
+  `tracker`, `softmax-exp2`, `score-tree`, `sched-queue`, `sched-track`,
+  `walk-prefetch`, `walk-out`, `wb-ser`, `wb-wrq`, `wb-wr`, `fetch-issue`,
+  `fetch-merge`, `wb-comb-read` and `wb-ready` have not been run. `walk-xlate` and
   `sched-issue` were routed on the earlier RTL of their units. Several builds stand
   for a unit at reduced parameters: the write tracker at 4 entries of 16, one lane or
   one row of the softmax, PV and score datapaths, and one of the read ports, reorder
@@ -344,7 +345,7 @@ before.
   (about 8.7 M cells) does not fit this machine's simulators, so `make netlist-test`
   runs `decode_one_token` with only the front and query-loader netlists in place of
   their RTL. The reset check from X in Icarus has passed on the synthesized front,
-  query-loader and write-arbiter netlists, and on the routed netlists of seven layout
+  query-loader and write-arbiter netlists, and on the routed netlists of eight layout
   builds (`make pnr-xreset`). On the flat top it has not run, because the top's
   synthesis was stopped unfinished after more than three hours on the loaded machine.
   The top's control outputs are therefore checked only on the units that drive them:
