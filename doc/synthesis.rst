@@ -161,6 +161,64 @@ mapped 140 modules with ABC (the last the write-back unit) when it was stopped. 
 timing report is not run by ``make netlist-synth``, because it needs more than the
 9 GB that a build may take here.
 
+At 32 rows the boxed top has not been synthesized to the end.
+``make synth-top-boxed SYNTH_ROWS=32`` was run on the RTL of commit 4247796, with the
+row builds of the table above, on six cores of a shared machine with a load average
+of 10 to 22. A watch on the resident memory of its process tree stopped the run when
+it passed 9 GB. Yosys holds the whole design as
+single-bit gates from technology mapping on, while ABC maps one module after another
+in a child process, so the peak of the synthesis step is that of Yosys plus the
+largest ABC run. The first attempt was stopped for that reason, 81 minutes after its
+start, while ABC mapped the bypass buffer of the append path (``bza_append_bypass``),
+the third of 208 modules.
+
+The retry reused the elaborated design of the first attempt and split the flow's
+synthesis script at ABC. The script up to ABC ran in one Yosys process, which wrote
+the design as RTLIL, and each module was then mapped in a Yosys process of its own,
+with the flow's ABC script, libraries and constraints. ABC maps each module of a
+hierarchical build on its own in the flow as well, so the split does not change the
+mapping. The rest of the flow's script was to run on the merged modules. The largest
+modules are the five multipliers of the softmax (``bza_mul_add`` in ``u_exp2`` and
+``u_vscale``), each 32 lanes wide. One ABC run of such a multiplier took 16 minutes
+and 3.25 GB, and three of them mapped at once passed the limit after 13 minutes, so
+the modules over 20 MB of RTLIL were then mapped one at a time. The retry was stopped
+3 hours 15 minutes after the start of the first attempt. The ten modules left were
+the largest, among them two of the multipliers, the softmax rows and sum, the write
+tracker and the bypass buffer. The split was run by hand and is not a make target.
+
+.. list-table:: Synthesis of the boxed top at 32 rows
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Stage
+     - First attempt
+     - Retry
+   * - elaboration (slang front end)
+     - 31 minutes, 29 of them in ``read_slang``, peak 0.67 GB
+     - reused from the first attempt
+   * - coarse synthesis, hierarchy kept
+     - 15 minutes, peak 1.0 GB
+     - 15 minutes
+   * - fine synthesis, flip-flop mapping
+     - 31 minutes, Yosys at 7.3 GB from the technology mapping on
+     - 34 minutes and 1 minute to write the RTLIL (1.16 GB for 208 modules), peak
+       7.3 GB
+   * - ABC, per module
+     - stopped after 4 minutes in the third module, at 10.3 GB
+     - 198 of 208 modules mapped in 44 minutes (after 13 minutes of the first try at
+       three multipliers at once), peak 5.0 GB, when the retry was stopped
+   * - merge, netlist and database
+     - not reached
+     - not reached
+   * - timing report
+     - not reached
+     - not reached
+
+The cells, area, macros and worst slack of the 32-row top are therefore not known.
+The timing report of the boxed top at 2 rows took 7.2 GB. The 32-row top has more
+cells outside its boxes, because the softmax grows from 92,251 cells at 2 rows to
+1,399,400 at 32, so its report may also need more than the limit.
+
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
 tracker) add up to 31,206,998 cells, 3,562,606 um\ :sup:`2` and 195 macros. Only the

@@ -353,16 +353,21 @@ before.
   of the query loader, the reorder buffer, the divider, the walker translation and the
   scheduler issue were not kept from their layout run, so the check has not run on
   them.
-- The top has not been synthesized at 32 rows. Its front end would elaborate the PV
-  array at 32 rows, which alone took 41 minutes in `make synth-pv`, and it would map
-  the softmax and write-back whole, because units with interface ports cannot be
-  boxed. The largest top synthesized is at 2 rows, flat (`make synth-top
-  SYNTH_ROWS=2`, 95 minutes at 7.7 GB, and a timing report that needs more than
-  11 GB) and with its rows boxed (`make synth-top-boxed`). The PV and score arrays
-  are timed at 32 rows only through row models, not flat. Both top builds were run
-  before the latest changes to the RTL of their units. Their rerun on the present RTL
-  (`make synth-top-boxed`) was stopped unfinished, and the attempt at 32 rows with
-  the rows boxed was not started. Only setup is checked before placement.
+- The top has not been synthesized at 32 rows. `make synth-top-boxed SYNTH_ROWS=32`,
+  with the PV and score rows boxed, was run under a 9 GB limit on its process tree.
+  Elaboration took 31 minutes at 0.67 GB, and Yosys held 7.3 GB from technology
+  mapping on, so the ABC run of the append path's bypass buffer, the third of 208
+  modules, took the tree to 10.3 GB and the build was stopped after 81 minutes. A retry
+  that mapped each module with ABC in a process of its own reached ABC after 50
+  minutes at 7.3 GB. It had mapped 198 of the 208 modules when it was stopped, 3 hours
+  15 minutes after the first attempt started, and the ten modules left were the
+  largest. No netlist or timing report exists at 32 rows. One ABC run of a 32-lane
+  softmax multiplier took up to 16 minutes and 3.25 GB (`doc/synthesis.rst`, Top level). The largest top
+  synthesized is at 2 rows, with its rows boxed (`make synth-top-boxed`, on the
+  present RTL) and flat (`make synth-top SYNTH_ROWS=2`, 95 minutes at 7.7 GB and a
+  timing report that needs more than 11 GB, on RTL from before the combiner was
+  rewritten). The PV and score arrays are timed at 32 rows only through row models,
+  not flat. Only setup is checked before placement.
 - Progress of the write tracker and the reorder buffer is proved only under an
   assumed bound on their environment: every tracker entry is freed or released, and
   every reorder burst ends and is released, within a bound of at most 1,023 cycles
