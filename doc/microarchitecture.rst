@@ -213,53 +213,157 @@ Metadata reads
 --------------
 
 Each metadata requester owns one ``bza_rd_if`` into the read hub of the fetch
-unit. A request names a byte address, a beat count of 1 to 32 (or one narrow
-8-byte beat), the job, and whether the write tracker must clear it. The hub
-reserves response space before it issues, spreads bursts over the four ports and
-returns each requester's beats in its own request order, with ``rsp_err`` set on
-every beat of a burst that returned SLVERR or DECERR. The descriptor reader
-(requester 0) is the exception. Each of its beats is a descriptor of its own, so
-it gets ``rsp_err`` only on the beats that returned the error, from a one-bit
-error buffer kept beside the data buffer. A narrow response carries the
-8 bytes in their byte lanes of the 64-byte beat. A request waiting on the write
-tracker is held in the requester's own holding slot in the hub and never blocks
-another requester. A held request whose job has its ``job_kill`` bit set is never
-issued. The hub answers it with ``rsp_err`` set on each of its beats, after the
-requester's earlier bursts. Requesters 0, 4 and 5 are exempt, because the
-descriptor of a killed job still ends that job and an append killed after its
-reservation still writes. The job queue may hold at most four of the hub's sixteen
-response regions, because it reads descriptors far ahead and takes their
-responses only as the scheduler accepts jobs, and would otherwise starve the
-walker and the query loader.
+unit (``bza_meta_hub``). A request names a byte address, a beat count of 1 to 32
+(``req_beats_m1``) or one narrow 8-byte beat (``req_narrow``), the job, and whether
+the write tracker must clear it (``req_check``). The hub reserves response space
+before it issues, spreads bursts over the four ports and returns each requester's
+beats in its own request order, with ``rsp_last`` on the final beat of the request.
+A narrow response carries the 8 bytes in their byte lanes of the 64-byte beat.
 
 .. list-table:: Metadata requesters
    :header-rows: 1
+   :widths: 8 16 60 16
 
    * - Index
      - Requester
      - Reads
+     - ``req_check``
    * - 0
      - job queue
      - descriptors, several per burst
+     - clear
    * - 1
      - walker
      - block-table lines (64 bytes, 16 entries)
+     - clear
    * - 2
      - walker
      - scale pairs (narrow, 8 bytes)
+     - set
    * - 3
      - query loader
      - Q rows
+     - clear
    * - 4
      - append path
      - block-table entries of the appended positions, and source tokens
+     - clear
    * - 5
      - append path
-     - scale pairs of pages that the job appends into but did not open (narrow,
-       checked)
+     - scale pairs of pages that the job appends into but did not open (narrow)
+     - set
 
 The partition combiner reads scratch partials on an address path of its own to
 every read port (see Partition combine), not through the hub.
+
+Holding slots and issue
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every request enters its requester's holding slot in the hub. ``req_ready`` is high
+while the slot is empty, and the request stays in it until its last piece has been
+issued. A request is cut at 4 KB boundaries into pieces, and each piece is one
+burst. A narrow request is one piece. While a request with ``req_check`` set is
+held, the hub presents the byte range of its next piece on the requester's tracker
+check port, and the piece is not issued in a cycle in which ``hold`` is high. A
+request that waits on the tracker therefore stalls its own requester and no other.
+
+A held piece can be issued when its job is not killed (see Kills and reset), its
+check is not held, its requester's order queue has room, and a port can take it. A
+port can take a piece while it has a free burst slot, a free response region and
+room in its two-entry address queue. The hub issues at most one piece per cycle,
+from the first such requester in round robin order, starting after the requester
+that issued last. A requester that stays eligible is therefore passed over by at
+most five issues, one for each other requester. Each requester keeps a port pointer, reset to its index modulo
+four. Its piece goes to the first port at or after the pointer that can take it,
+and the pointer then moves to the next port. When a port's slots or regions run
+out, the pieces go to the other ports.
+
+Burst slots and response regions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hub keeps two resources per read port for its bursts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Resource
+     - Per port
+     - Held
+   * - burst slot (``slot_busy_q``)
+     - ``META_SLOTS`` (4)
+     - from the issue of the burst until its last beat arrives. Slot s carries
+       ID 8 + s.
+   * - response region (``region_busy_q``)
+     - ``META_REGIONS`` (8)
+     - from the issue of the burst until the piece's last beat is read out of the
+       buffer. A region is 32 beats of the port's response buffer.
+
+In the cycle of the issue the piece takes the lowest free slot and the lowest free
+region of its port, and its address enters the port's address queue with the
+slot's ID. The slot records its region and starts its beat count at 0, and the
+requester's order queue records the port, the region, the beat count and whether
+the piece is the last of its request. Each beat is written into the region of its
+slot at the slot's beat count, so the space of every beat is reserved before the
+address leaves and an R beat never waits. The region keeps a done flag, set by the
+last beat, and an error flag, set by any beat with SLVERR or DECERR. The response
+buffer of a port is a ``bza_ram_1r1w`` of 256 x 512 bits, and a second one of
+256 x 1 bits keeps the error bit of every beat for the descriptor reader.
+
+The slot is freed by the burst's last beat, so the ID can carry the next burst while
+the answer waits in its region for the requester's earlier answers. The
+specification's limit of 4 metadata bursts per port is kept by the slots and, for
+the hub and the combiner together, by ``meta_count_q``, which counts a burst from
+the cycle in which the read port takes its address to its last beat (see Read
+engine, merge and row registers).
+
+Answers
+~~~~~~~
+
+Each requester reads its answers in its own request order. The head of its order
+queue is read only once its region's done flag is set, so a piece is passed on
+after all its beats have arrived. The buffer of a port gives one beat per cycle to
+one of the requesters whose head is on that port, in round robin order, starting
+after the requester served last. A beat is read only while the requester's
+two-entry response queue has room for it after the cycle's pop, counting the beat
+still being read, and it enters the response queue in the next cycle. The region is
+freed, and the order queue popped, in the cycle in which the piece's last beat is
+read.
+
+For requesters 1 to 5, ``rsp_err`` is the region's error flag, so it is set on
+every beat of a piece of which any beat returned SLVERR or DECERR. The descriptor
+reader (requester 0) is the exception. Each of its beats is a descriptor of its
+own, so it gets ``rsp_err`` only on the beats that returned the error, from the
+error buffer.
+
+The order queue of a requester holds ``META_ORDER_DEPTH`` (16) pieces, issued and
+not yet read, and that of the job queue ``META_DESC_ORDER_DEPTH`` (4). A requester
+that stops taking answers therefore holds at most 16 of the 32 regions and no slot
+once its bursts have returned. The job queue is held to four, because it reads
+descriptors far ahead and takes their answers only as the scheduler accepts jobs.
+Every port has 4 regions more than slots, so all four IDs of a port stay usable
+while at most 4 of its regions hold answers that wait to be read.
+
+Kills and reset
+~~~~~~~~~~~~~~~
+
+A held request whose job has its ``job_kill`` bit set is not issued any further.
+Once the requester's order queue is empty, no beat of it is being read and its
+response queue is not full, the hub answers the rest of the request with one beat
+per cycle, with ``rsp_err`` set, undefined data and ``rsp_last`` on the final beat.
+These beats take no slot and no region. A request of which a piece had been issued
+before the kill thus gets that piece's answer from memory first, and error beats
+for its remaining beats. Once the first error beat has been sent the rest follow,
+even if the kill bit falls. Requesters 0, 4 and 5 are exempt and have their held
+requests issued for a killed job, because the descriptor of a killed job still ends
+that job and an append killed after its reservation still writes. The hub does not
+tell a dependency mark from other kills, so a tail scale-pair read of requester 5
+that the tracker holds is still issued, once the tracker clears it, when an older
+failed append has marked its job.
+
+Reset clears every holding slot, burst slot, region, order queue, response queue
+and count, and the round robin and port pointers. The memory system is reset with
+the block, so no beat of an earlier burst arrives afterwards.
 
 Writes
 ------
@@ -348,7 +452,7 @@ How far ahead the walker reads is bounded three ways: by the released partitions
 pending buffer. The pending buffer holds the entries of the granted partitions
 whose records the KV burst issue has not yet taken, or whose pairs have not yet
 been sent, and the entries of the partitions behind them. The burst issue takes a
-record only when its block queue (``BLOCK_QUEUE_DEPTH``, 16 blocks) has room and a
+record only when its block queue (``BLOCK_QUEUE_DEPTH``, 32 entries) has room and a
 reorder slot is free on a port pair, so the room left for reading ahead is
 ``PEND_DEPTH`` less the granted entries that wait for a reorder slot. A 128-token
 partition of a job with n = 1 takes nine entries. When three such partitions are
@@ -376,7 +480,7 @@ partition:
   of it.
 * The walker reads no table entry and no scale pair for the positions from L - n
   on. A job's own appended positions take their scales from the append path,
-  which reads the pair of a page that it did not open through requester 6.
+  which reads the pair of a page that it did not open through requester 5.
 * Block-table reads are not checked, because the block never writes a block
   table.
 
@@ -1047,7 +1151,7 @@ applies is reported.
    * - 1
      - no slot
      - every reorder slot of the port, or of the pair that the block needs, is
-       taken
+       taken, and the block queue has room
    * - 2
      - meta limit
      - a KV burst waits while the port has ``PORT_OUTSTANDING`` bursts outstanding,
@@ -1072,9 +1176,15 @@ applies is reported.
      - no grant
      - the walker holds partitions, and its next record belongs to one that has
        not been granted
+   * - 9
+     - queue full
+     - the block queue of the KV burst issue (``BLOCK_QUEUE_DEPTH`` entries) is
+       full
 
 When the walker has no record on ``blocks``, state 6 is tested first, then state
-8, then states 4 and 3.
+8, then states 4 and 3. When the issue cannot take the walker's record, state 5 is
+tested first, then state 4, then state 9, and state 1 is reported otherwise. Runs
+made before state 9 was added count its cycles in state 1.
 
 State 5 is split by a second report, ``bza_fetch_credit(kind)``, made once per
 cycle. It says whether the merge head lacks a query credit or, with its query
@@ -1151,9 +1261,11 @@ Measured rates
 
 The read rate is measured as :doc:`interface` defines it, by the perf tests of
 ``make perf`` (``dv/tests/cases/perf.list``). Every batch and short job of these
-runs reads its source token, writes it and takes it by bypass. The figures of this
-section were taken on the design as this chapter describes it, each test once with
-its fixed seed.
+runs reads its source token, writes it and takes it by bypass. Each test was run
+once with its fixed seed, on the design as this chapter describes it unless a
+figure is marked as taken before the hub change. Those figures come from the RTL
+before the hub freed its IDs at the last beat and before the block queue was
+deepened (see Metadata IDs freed at the last beat and Block queue).
 
 .. list-table:: Read rate, tokens per cycle
    :header-rows: 1
@@ -1167,31 +1279,31 @@ its fixed seed.
      - Tests in ``make perf``
    * - decode batch, 64 sequences, 1K to 32K, n = 1
      - ROWS=8
-     - 0.772
-     - 0.839
+     - 0.773
+     - 0.849
      - 0.90
      - ``perf_decode_batch_n1``, ``perf_decode_batch_n1_whole``
    * - decode batch, 64 sequences, 1K to 32K, n = 4
      - ROWS=32
-     - 0.755
-     - 0.805
+     - 0.755, before the hub change
+     - 0.805, before the hub change
      - 0.90
      - ``perf_decode_batch_n4``, ``perf_decode_batch_n4_whole``
    * - 256 back-to-back 128-token jobs, n = 1
      - ROWS=8
-     - 0.703
-     - 0.662
+     - 0.732
+     - 0.748
      - 0.75
      - ``perf_short_jobs_n1``, ``perf_short_jobs_n1_whole``
    * - 256 back-to-back 128-token jobs, n = 4
      - ROWS=32
-     - 0.497
-     - 0.494
+     - 0.590
+     - 0.494, before the hub change
      - 0.75
      - ``perf_short_jobs_n4``, ``perf_short_jobs_n4_whole``
    * - 64 back-to-back 128-token jobs, n = 4
      - ROWS=32
-     - 0.487
+     - 0.487, before the hub change
      - not run
      - 0.75
      - ``perf_short_jobs_n4_64``
@@ -1199,7 +1311,8 @@ its fixed seed.
 The R channels of the four ports, summed, spent their cycles as follows. Idle
 cycles are split by the fetch account state. State 7 (tracker) had no idle cycle in
 any run, every idle cycle had a report, and no R-channel cycle was held (``rready``
-low).
+low). The runs before the hub change had no state 9 and counted its cycles in
+state 1.
 
 .. list-table:: R-channel cycles and idle cycles by state, decode batch
    :header-rows: 1
@@ -1208,11 +1321,11 @@ low).
    * - Cycles
      - n = 1
      - n = 1, whole bursts
-     - n = 4
-     - n = 4, whole bursts
+     - n = 4, before the hub change
+     - n = 4, whole bursts, before the hub change
    * - KV beat
-     - 77.2%
-     - 83.9%
+     - 77.3%
+     - 84.9%
      - 75.5%
      - 80.5%
    * - metadata beat
@@ -1222,47 +1335,47 @@ low).
      - 5.0%
    * - RVALID withheld by the memory model
      - 8.8%
-     - 9.6%
+     - 9.7%
      - 8.9%
      - 9.5%
    * - idle
-     - 11.8%
-     - 4.1%
+     - 11.7%
+     - 3.0%
      - 10.9%
      - 5.0%
    * - idle, 0 issuing
-     - 85,804
-     - 28,455
+     - 84,369
+     - 21,521
      - 73,812
      - 31,113
    * - idle, 1 no slot
-     - 580,143
-     - 165,108
+     - 573,011
+     - 122,334
      - 500,821
      - 183,990
    * - idle, 2 meta limit
-     - 6,386
-     - 10,454
+     - 5,310
+     - 5,536
      - 10,817
      - 11,771
    * - idle, 3 no block
-     - 328
-     - 311
+     - 326
+     - 308
      - 281
      - 259
    * - idle, 4 scale wait
-     - 139
-     - 6,986
+     - 0
+     - 44
      - 316
      - 17,907
    * - idle, 5 credit
-     - 362
-     - 0
+     - 218
+     - 101
      - 1,503
      - 1,305
    * - idle, 6 no partition
-     - 6,194
-     - 6,175
+     - 6,359
+     - 5,611
      - 12,560
      - 11,607
    * - idle, 8 no grant
@@ -1270,6 +1383,11 @@ low).
      - 8
      - 8
      - 8
+   * - idle, 9 queue full
+     - 0
+     - 0
+     - (in state 1)
+     - (in state 1)
 
 .. list-table:: R-channel cycles and idle cycles by state, 128-token jobs
    :header-rows: 1
@@ -1279,139 +1397,142 @@ low).
      - n = 1
      - n = 1, whole bursts
      - n = 4
-     - n = 4, whole bursts
+     - n = 4, whole bursts, before the hub change
    * - KV beat
-     - 70.3%
-     - 66.2%
-     - 49.7%
+     - 73.2%
+     - 74.8%
+     - 59.0%
      - 49.3%
    * - metadata beat
-     - 7.2%
-     - 6.8%
-     - 17.2%
+     - 7.5%
+     - 7.7%
+     - 20.5%
      - 17.1%
    * - RVALID withheld by the memory model
-     - 8.6%
-     - 8.2%
-     - 7.4%
+     - 9.0%
+     - 9.3%
+     - 8.9%
      - 7.4%
    * - idle
-     - 13.9%
-     - 18.7%
-     - 25.6%
+     - 10.4%
+     - 8.2%
+     - 11.7%
      - 26.1%
    * - idle, 0 issuing
-     - 4,588
-     - 6,819
-     - 10,703
+     - 1,973
+     - 1,444
+     - 2,214
      - 12,322
    * - idle, 1 no slot
-     - 16,496
-     - 19,805
-     - 26,228
+     - 12,863
+     - 7,528
+     - 13,348
      - 29,789
    * - idle, 2 meta limit
-     - 724
-     - 433
-     - 308
+     - 1,125
+     - 1,783
+     - 815
      - 150
    * - idle, 3 no block
-     - 302
+     - 300
      - 324
-     - 552
+     - 516
      - 550
    * - idle, 4 scale wait
-     - 1,095
-     - 6,926
-     - 23,346
+     - 0
+     - 91
+     - 31
      - 20,647
    * - idle, 5 credit
-     - 289
-     - 0
-     - 1,050
+     - 22
+     - 206
+     - 4,850
      - 497
    * - idle, 6 no partition
-     - 2,258
-     - 2,475
-     - 3,111
+     - 2,112
+     - 2,662
+     - 3,328
      - 3,272
    * - idle, 8 no grant
      - 8
+     - 219
      - 8
      - 8
-     - 8
+   * - idle, 9 queue full
+     - 0
+     - 0
+     - 0
+     - (in state 1)
    * - append slot lifetime, cycles
-     - 708.8
-     - 753.0
-     - 979.4
+     - 680.3
+     - 666.6
+     - 823.0
      - 986.3
    * - bound, 4 x 128 / lifetime
-     - 0.722
-     - 0.680
-     - 0.523
+     - 0.753
+     - 0.768
+     - 0.622
      - 0.519
-   * - metadata slots all busy, share of cycles
-     - 85.1%
-     - 88.9%
-     - 90.3%
+   * - cycles with all 16 metadata IDs busy
+     - 9.3%
+     - 68.6%
+     - 32.1%
      - 91.2%
-   * - scale-pair read waiting for a metadata slot, share of cycles
-     - 83.1%
-     - 86.4%
-     - 87.6%
+   * - cycles in which the next scale-pair read waits for a port
+     - 5.5%
+     - 61.6%
+     - 18.1%
      - 88.8%
 
-In the decode batch most idle cycles have every reorder slot of the port taken, as
-on the earlier designs below. With interleaved returns the rate is 0.025 below the
-0.797 of the design that issued a slot's next burst at once and held its beats on
-the R channel until the old rows were read, and the idle cycles with no free slot
-rose from 427,162 to 580,143. A slot's next burst now begins its memory latency only
-after the old rows are read, so that latency no longer overlaps the read-out, which
-is the likely cause. With whole-burst returns the rate rose from 0.829 to 0.839. The
-two fetch designs were not run side by side on one tree, so the effect of the fetch
-change is not separated from that of the other changes since.
+In the decode batch most idle cycles have every reorder slot of the port taken (86%
+of them with interleaved returns, 79% with whole bursts), by bursts in their memory
+latency or by complete bursts whose block waits for in-order consumption or for its
+rows to be read. The batch made little use of the hub's IDs before the change (all
+16 busy in 3.3% of its cycles) and reads 0.773 tokens per cycle with interleaved
+returns against 0.772 before, and 0.849 with whole bursts against 0.839. The design
+that issued a slot's next burst at once and held its beats on the R channel until
+the old rows were read reached 0.797 and 0.829. A slot's next burst now begins its
+memory latency only after the old rows are read, so that latency no longer overlaps
+the read-out, which is the likely cause of the lower interleaved rate.
 
-With four query tokens the decode batch reads 0.755 tokens per cycle (0.805 with
-whole bursts), against 0.758 on the full design before the append slots were freed
-early and 0.761 on the fetch path alone. Its idle cycles are again mostly in state 1
-(83%, against 414,957 cycles on the fetch path alone), and state 4 fell from 55,071
-idle cycles to 316.
+With four query tokens the decode batch read 0.755 tokens per cycle (0.805 with
+whole bursts) before the hub change, with 83% of its idle cycles in state 1. It has
+not been run since.
 
-The 128-token jobs read faster than on the earlier designs, 0.703 against 0.648 with
-interleaved returns and 0.662 against 0.594 with whole bursts (the runs after the
-change under Translation ahead of the fetch path). The query loader reads the 2 KB
-of Q of an 8-row partition in one or two bursts (375 Q bursts for 256 partitions)
-where it took four or five, and the idle cycles of state 4 (scale wait) fell from
-8,407 to 1,095 and from 14,873 to 6,926. The append slot lives 708.8 cycles (753.0
-with whole bursts), and each measured rate is within 0.02 of the bound that this
-sets. The 16 metadata slots of the hub are still all busy in 85% to 89% of the
-cycles, so they remain the limit described under Translation ahead of the fetch
-path.
+The 128-token jobs read 0.732 tokens per cycle with interleaved returns and 0.748
+with whole bursts, against 0.703 and 0.662 before the hub change. Their scale-pair
+reads no longer wait behind answers that hold IDs, so state 4 (scale wait) is down
+to 0 and 91 idle cycles. With interleaved returns 70% of the idle cycles wait for
+reorder slots (state 1), and the append slots, which live 680.3 cycles, bound the
+rate at 0.753. With whole bursts the append slots bind. Each lives 666.6 cycles, a
+bound of 0.768, and the scheduler holds a first partition for a free slot in 37.4%
+of the cycles. The 16 metadata IDs are then all busy in 68.6% of the cycles with
+bursts in flight (14.9 busy on average), so the specification's 4 metadata bursts
+per port now limit the metadata reads of this run, and a scale-pair read waits for a
+port in 61.6% of the cycles.
 
-With four query tokens the credit waits that set the 128-token jobs before (44% of
-their idle cycles) fell to 1.6% (840 cycles for query credit, 210 for drain credit),
-and the rate rose from 0.346 to 0.497. The idle cycles are now 40% in state 1 and
-36% in state 4. Metadata takes 17.2% of the R-channel cycles, 5.85 of the 16
-metadata slots hold answered data on average, and the append slot lives 979.4
-cycles, a bound of 0.523. With whole bursts the rate is 0.494 (0.328 before), with
-44% of the idle cycles in state 1 and 31% in state 4. The 64-job run reads 0.487
-tokens per cycle against 0.490 when the 32-beat Q reads were added, and every step
-of its query account is within 10 cycles of the account given under Translation
-ahead of the fetch path.
+With four query tokens the 128-token jobs read 0.590 tokens per cycle, against
+0.497 before the hub change. Metadata takes 20.5% of the R-channel cycles, and 7.5
+of the 32 response regions hold answered data on average. The idle cycles are 53% in
+state 1, 19% in state 5 (credit, 95% of them waiting for a query credit) and 13% in
+state 6. State 4 has 31 idle cycles, where it had 36% of them before. A partition's Q
+beats are all in 393 cycles after its last Q request, and the append slot lives
+823.0 cycles, a bound of 0.622. The whole-burst run and the 64-job run were not
+repeated on this design.
 
-The moving-maximum test (``perf_moving_max``, ROWS=8) takes 3,514 cycles with the
-row maximum fixed and 3,514 with it moving mid-page, so the move adds no fetch
-bubble.
+The moving-maximum test (``perf_moving_max``, ROWS=8) took 3,514 cycles with the
+row maximum fixed and 3,514 with it moving mid-page before the hub change, so the
+move adds no fetch bubble. It has not been run since.
 
 The decode batch of ``combine_beside_decode`` (ROWS=32, 64 jobs of 1K to 8K tokens,
-partition length 4,096) reads 0.774 tokens per cycle alone and 0.704 beside a job of
-120 partitions and 32 rows that combines, 90.9% of the rate alone. The combine reads
-0.981 beats per cycle from cycle 69,167 to 135,730, and KV is read at 0.617 tokens
-per cycle meanwhile. Only 5 batch jobs complete in that time, and the longest
-stretch without a batch record is 38,494 cycles, so the test fails its limit of
-20,000. Batch jobs over 4,096 tokens are split, and their own combines start after
-the long one in the order of the ready list, which is the likely cause. It has not
-been traced.
+partition length 4,096) was run before the hub change and not since. It read 0.774
+tokens per cycle alone and 0.704 beside a job of 120 partitions and 32 rows that
+combines, 90.9% of the rate alone. The combine read 0.981 beats per cycle from cycle
+69,167 to 135,730, and KV was read at 0.617 tokens per cycle meanwhile. Only 5 batch
+jobs completed in that time, and the longest stretch without a batch record was
+38,494 cycles, so the test fails its limit of 20,000. Batch jobs over 4,096 tokens
+are split, and their own combines start after the long one in the order of the
+ready list, which is the likely cause. It has not been traced.
 
 Fetch path alone
 ~~~~~~~~~~~~~~~~
@@ -1817,8 +1938,8 @@ credit, 103 for drain credit), and the copy stage now waits for the shadow set i
 state 1 (6,094) and state 4 (4,159, none before). The drain set is freed 165 to
 168 cycles after a partition's final token in both runs, close to the 171 cycles
 per partition that 0.75 tokens per cycle allows, so drain credit will bind near the
-target. ``perf_short_jobs_n4`` and its whole-burst run were run again with the
-present design (see Measured rates).
+target. ``perf_short_jobs_n4`` and its whole-burst run were run again after this
+change (see Measured rates).
 
 .. list-table:: Query account of ``perf_short_jobs_n4_64``, mean cycles per partition
    :header-rows: 1
@@ -1855,14 +1976,388 @@ present design (see Measured rates).
      - 0.347
      - 0.490
 
+Metadata IDs freed at the last beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hub now frees a burst's ID at its last beat and keeps the answer in a response
+region until the requester reads it (see Burst slots and response regions). The
+change was measured with the tests of ``make perf`` below, each run alone on the
+ROWS=8 build with its fixed seed. The figures before the change are runs of the RTL
+that it was made on, which already reads Q in whole bursts and issues a reorder
+slot's next burst only when the slot is idle, so they differ from the tables above.
+
+.. list-table:: Read rate and idle R-channel cycles of all ports by fetch state, ROWS=8 build
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Figure
+     - ``perf_short_jobs_n1``, before
+     - after
+     - ``perf_short_jobs_n1_whole``, before
+     - after
+     - ``perf_decode_batch_n1``, before
+     - after
+   * - read rate, tokens per cycle
+     - 0.703
+     - 0.710
+     - 0.662
+     - 0.752
+     - 0.772
+     - 0.773
+   * - cycles
+     - 46,274
+     - 45,803
+     - 49,079
+     - 43,211
+     - 1,437,571
+     - 1,434,525
+   * - idle cycles
+     - 25,760
+     - 23,855
+     - 36,790
+     - 13,318
+     - 679,364
+     - 667,546
+   * - idle, 0 issuing
+     - 4,588
+     - 4,528
+     - 6,819
+     - 2,012
+     - 85,804
+     - 84,397
+   * - idle, 1 no slot
+     - 16,496
+     - 15,487
+     - 19,805
+     - 7,044
+     - 580,143
+     - 571,191
+   * - idle, 2 meta limit
+     - 724
+     - 930
+     - 433
+     - 1,481
+     - 6,386
+     - 5,378
+   * - idle, 3 no block
+     - 302
+     - 300
+     - 324
+     - 328
+     - 328
+     - 326
+   * - idle, 4 scale wait
+     - 1,095
+     - 0
+     - 6,926
+     - 88
+     - 139
+     - 0
+   * - idle, 5 credit
+     - 289
+     - 0
+     - 0
+     - 54
+     - 362
+     - 105
+   * - idle, 6 no partition
+     - 2,258
+     - 2,602
+     - 2,475
+     - 2,238
+     - 6,194
+     - 6,141
+   * - idle, 8 no grant
+     - 8
+     - 8
+     - 8
+     - 73
+     - 8
+     - 8
+   * - append slot lifetime, cycles
+     - 708.8
+     - 700.4
+     - 753.0
+     - 664.1
+     - 34,837.1
+     - 34,755.9
+   * - cycles the scheduler held a partition for an append slot
+     - 1.1%
+     - 0.1%
+     - 2.6%
+     - 48.8%
+     - 0
+     - 0
+
+State 7 (tracker) had no idle cycle in any of the six runs. The walker monitor of
+``dv/sva/bza_fetch_account.sv`` now reports the hub's IDs and regions apart. Before
+the change an ID was held until its answer was read, so its figures for IDs include
+the answers that waited.
+
+.. list-table:: Hub and walker figures, ROWS=8 build
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Figure
+     - ``perf_short_jobs_n1``, before
+     - after
+     - ``perf_short_jobs_n1_whole``, before
+     - after
+     - ``perf_decode_batch_n1``, before
+     - after
+   * - cycles with all 16 metadata IDs busy
+     - 85.1%
+     - 4.2%
+     - 88.9%
+     - 66.5%
+     - 3.3%
+     - 0.0%
+   * - IDs busy, mean
+     - (not reported)
+     - 10.90
+     - (not reported)
+     - 14.79
+     - (not reported)
+     - 6.41
+   * - answers waiting for their requester's order, mean
+     - 4.89
+     - 4.78
+     - 4.83
+     - 5.18
+     - 3.91
+     - 3.89
+   * - regions busy, mean, and cycles with all 32 busy
+     - (no regions)
+     - 15.68, 0.0%
+     - (no regions)
+     - 19.97, 0.0%
+     - (no regions)
+     - 10.30, 0.0%
+   * - port cycles out of regions with an ID free
+     - (no regions)
+     - 0.05%
+     - (no regions)
+     - 1.02%
+     - (no regions)
+     - 0.00%
+   * - cycles in which the next scale-pair read waits for a port
+     - 83.1%
+     - 1.9%
+     - 86.4%
+     - 59.2%
+     - 1.8%
+     - 0.0%
+   * - scale-pair read, cycles from its request to its answer
+     - 197.3
+     - 156.3
+     - 218.7
+     - 235.7
+     - 147.9
+     - 146.9
+   * - grants whose first entry had its scale pair, was waiting for it, was not
+       yet translated
+     - 8, 244, 4
+     - 250, 2, 4
+     - 0, 252, 4
+     - 227, 25, 4
+     - 0, 0, 304
+     - 0, 0, 304
+   * - first record of a partition, cycles after its grant
+     - 242.2
+     - 240.5
+     - 248.1
+     - 134.1
+     - 13,791.9
+     - 13,766.1
+   * - cycles with the pending buffer full
+     - 91.6%
+     - 91.6%
+     - 91.7%
+     - 68.6%
+     - 95.0%
+     - 95.0%
+
+Answers that wait for their requester's order no longer hold IDs. About five of
+them are in the regions at a time, as they were in the slots before, and a port ran
+out of regions while it had a free ID in at most 1.02% of its cycles. The 32 regions
+were never all busy. Eight regions per port are therefore enough for these runs.
+
+With whole bursts the rate rises from 0.662 to 0.752, above the 0.75 target for
+this seed. Nearly every grant now finds its first scale pair read, and the first
+record of a partition leaves 134 cycles after its grant instead of 248. The IDs are
+now busy with bursts in flight, 14.8 of 16 on average, so the specification's 4
+metadata bursts per port limit the metadata reads in this run, and KV bursts wait
+for a port's 8 outstanding bursts more often (state 2). The append slots bind next.
+Each lives 664 cycles, which bounds the rate at 4 x 128 / 664 = 0.771, and the
+scheduler holds a first partition for a free append slot in 48.8% of the cycles.
+
+With interleaved returns the scale-wait cycles are gone and 250 of the 256 grants
+find their first scale pair read, but the rate rises only from 0.703 to 0.710.
+Two thirds of the idle cycles are still in state 1, as before the change, and most
+of them turned out to wait for the block queue (see Block queue). The pending buffer
+is full in 91.6% of the cycles with records of granted partitions that wait for the
+KV burst issue, so the first record still leaves 240 cycles after its grant. A
+block keeps its reorder slots and its queue entry until its final token has been
+sent, in order. With interleaved returns the bursts of a port share its R channel
+beat by beat, so each burst completes several transfer times after its first beat,
+and blocks are held longer than with whole bursts. The decode batch did not wait for
+the hub before the change (all IDs busy in 3.3% of its cycles) and reads at the same
+rate after it.
+
+Block queue
+~~~~~~~~~~~
+
+State 9 of the fetch account was added after the change above, to split the cycles
+of state 1 in which the block queue of the KV burst issue is full from those in
+which the reorder slots are taken. The queue then held 16 entries. A memory block
+holds its entry and a reorder slot on each port of its pair from its issue until its
+final token has been sent, but the bypass record of every append job, and the
+closing record of a killed or faulted partition, take an entry without a slot. In
+``perf_short_jobs_n1``, 13,883 of the 15,487 idle cycles of state 1 had the block
+queue full, so the queue and not the slots was the largest cause of idle cycles.
+``BLOCK_QUEUE_DEPTH`` is now ``NUM_PORTS`` x ``REORDER_SLOTS`` (32), one entry per
+reorder slot, and the token merge's queue of scale pairs, which the block queue
+bounds, has the same depth. The runs below used the same tests, seeds and build.
+
+.. list-table:: Block queue of 16 and of 32 entries, ROWS=8 build
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Figure
+     - ``perf_short_jobs_n1``, 16
+     - 32
+     - ``perf_short_jobs_n1_whole``, 16
+     - 32
+     - ``perf_decode_batch_n1``, 16
+     - 32
+   * - read rate, tokens per cycle
+     - 0.710
+     - 0.732
+     - 0.752
+     - 0.748
+     - 0.773
+     - 0.773
+   * - idle cycles
+     - 23,855
+     - 18,403
+     - 13,318
+     - 14,257
+     - 667,546
+     - 669,601
+   * - idle, 0 issuing
+     - 4,528
+     - 1,973
+     - 2,012
+     - 1,444
+     - 84,397
+     - 84,369
+   * - idle, 1 no slot
+     - 1,604
+     - 12,863
+     - 608
+     - 7,528
+     - 529,382
+     - 573,011
+   * - idle, 2 meta limit
+     - 930
+     - 1,125
+     - 1,481
+     - 1,783
+     - 5,378
+     - 5,310
+   * - idle, 3 no block
+     - 300
+     - 300
+     - 328
+     - 324
+     - 326
+     - 326
+   * - idle, 4 scale wait
+     - 0
+     - 0
+     - 88
+     - 91
+     - 0
+     - 0
+   * - idle, 5 credit
+     - 0
+     - 22
+     - 54
+     - 206
+     - 105
+     - 218
+   * - idle, 6 no partition
+     - 2,602
+     - 2,112
+     - 2,238
+     - 2,662
+     - 6,141
+     - 6,359
+   * - idle, 8 no grant
+     - 8
+     - 8
+     - 73
+     - 219
+     - 8
+     - 8
+   * - idle, 9 queue full
+     - 13,883
+     - 0
+     - 6,436
+     - 0
+     - 41,809
+     - 0
+   * - first record of a partition, cycles after its grant
+     - 240.5
+     - 211.1
+     - 134.1
+     - 143.7
+     - 13,766.1
+     - 13,772.4
+   * - append slot lifetime, cycles, and the bound 4 x 128 / lifetime
+     - 700.4, 0.731
+     - 680.3, 0.753
+     - 664.1, 0.771
+     - 666.6, 0.768
+     - (long jobs)
+     - (long jobs)
+   * - cycles the scheduler held a partition for an append slot
+     - 0.1%
+     - 0.5%
+     - 48.8%
+     - 37.4%
+     - 0
+     - 0
+   * - cycles with all 16 metadata IDs busy
+     - 4.2%
+     - 9.3%
+     - 66.5%
+     - 68.6%
+     - 0.0%
+     - 0.0%
+
+State 7 (tracker) had no idle cycle in any of these runs. The runs with 16 entries
+are the runs after the hub change above, repeated with state 9 in the account, and
+their rates and cycles are the same.
+
+With interleaved returns the rate rises from 0.710 to 0.732, and the idle cycles now
+wait for reorder slots (state 1), for which the queue used to fill first. The append
+slots live 680 cycles and bound the rate at 0.753, so they are the next limit after
+the reorder slots. With whole bursts the rate falls from 0.752 to 0.748. That run was
+already held by the append slots (bound 0.771, and the scheduler waited for a slot in
+48.8% of the cycles), and a deeper queue cannot raise it. The decode batch reads at
+the same rate (0.773), and the idle cycles in which its queue was full now wait for
+reorder slots.
+
 Timing
 ~~~~~~
 
 The fetch unit (``bza_fetch``, which has no row parameter) is synthesized and timed
 on its own by ``make synth-fetch``, at the slow corner before placement with a
-3.0 ns clock and IO delays of 20% of the period. The reorder banks and the hub's
-response buffers are 128 x 512 arrays, each built from eight fakeregfile tiles.
-Every other register of the unit is a flop.
+3.0 ns clock and IO delays of 20% of the period. The reorder banks are 128 x 512
+arrays of eight fakeregfile tiles, and the hub's response buffers 256 x 512 arrays
+of sixteen. Every other register of the unit is a flop. The figures below were
+taken with the hub's response regions and the block queue of 32 entries.
 
 .. list-table:: ``make synth-fetch``
    :header-rows: 1
@@ -1873,34 +2368,37 @@ Every other register of the unit is a flop.
      - Area (um\ :sup:`2`)
      - Macros
    * - read ports and top-level logic
-     - 8,043
-     - 1,385.5
+     - 7,995
+     - 1,380.8
      - 0
    * - reorder buffer (``u_reorder``), each of four
-     - 600
-     - 4,572.8
+     - 588
+     - 4,569.6
      - 16
    * - metadata hub (``u_hub``)
-     - 77,977
-     - 18,870.9
-     - 32
+     - 83,817
+     - 28,362.7
+     - 64
    * - KV burst issue (``u_issue``)
-     - 26,144
-     - 3,377.1
+     - 31,010
+     - 4,140.3
      - 0
    * - token merge (``u_merge``)
-     - 30,255
-     - 4,405.9
+     - 35,723
+     - 5,248.6
      - 0
    * - total
-     - 144,820
-     - 46,330.5
-     - 96
+     - 160,897
+     - 57,411.0
+     - 128
 
-The worst slack is +1.24 ns. The path starts at ``meta[0].rsp_ready`` and runs
+The worst slack is +0.74 ns. The path starts at ``meta[0].rsp_ready`` and runs
 through the hub's response-space test, the read grant of a response buffer and the
-release of its region to ``slot_busy_q``, 1.13 ns of logic after the input delay.
-No endpoint has negative slack.
+release of its region to ``region_busy_q``, 1.63 ns of logic after the input delay.
+An inverter with a fanout of 17 takes 0.53 ns of it, because no net is buffered
+before placement. No endpoint has negative slack. On the RTL before the hub kept response regions
+apart from its IDs and the block queue was deepened, the same target gave 138,457
+cells, 45,500 um\ :sup:`2`, 96 macros and a worst slack of +1.15 ns.
 
 The tracker check ports, the bypass lookup and ``blocks.ready`` are combinational
 paths that leave the unit and return through the tracker, the append path or the

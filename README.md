@@ -74,34 +74,34 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list | 129 of 131 pass in the last full run; `append_overlap_five_jobs` and `scale_extremes` fail as known issues. Since then the four `append_query_error` lines were added, and they and the 82 append, abort and error lines of the list were rerun with the present scoreboard: 85 pass and `append_overlap_five_jobs` fails as listed. The same tests on the other build, where they fit, give 68 of 69 passing, with `append_overlap_five_jobs` failing the same way | all | `make test` (part of its list) |
-| unit testbenches | 11 of 11 pass | all | `make unit` |
+| top-level tests, CI list, both builds | 140 of 141 pass on the present RTL and tests, `append_overlap_five_jobs` failing as a known issue | all | `make test` |
+| unit testbenches | 11 of 11 pass. `tb_fetch`, `tb_walker` and `tb_comb` were rerun on the RTL with the metadata hub change, the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90). The other 8 contain no fetch RTL and were not rerun | all | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines), RTL of commit 4247796 | 80 lines run, 80 pass, none fail, none undecided; seed 16 on ROWS=32 passed without the one-hour limit (see below) | all | `make soak`, in three runs (below) |
-| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
+| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached, rerun on the RTL with the metadata hub change | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
-| row maximum moving mid-page | 3514 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.772 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.839 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
-| decode batch, n = 4, ROWS=32 build | 0.755 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
-| decode batch, n = 4, whole-burst returns, ROWS=32 build | 0.805 tokens per cycle | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.703 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.662 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.497 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
-| 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
+| row maximum moving mid-page, before the metadata hub change | 3514 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.773 tokens per cycle; 0.772 before the metadata hub change | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.849 tokens per cycle; 0.839 before the metadata hub change | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
+| decode batch, n = 4, ROWS=32 build, before the metadata hub change | 0.755 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| decode batch, n = 4, whole-burst returns, ROWS=32 build, before the metadata hub change | 0.805 tokens per cycle | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.732 tokens per cycle; 0.703 before the metadata hub change | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle; 0.662 before the metadata hub change | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.590 tokens per cycle; 0.497 before the metadata hub change | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| 64 jobs of 128 tokens, n = 4, ROWS=32 build, before the metadata hub change | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build, before the metadata hub change | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
 | a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| decode batch beside a job of 120 partitions and 32 rows that combines, before the metadata hub change | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | 29 killed (M11 now by `unit-qload`), 3 proved equivalent by eqy (M13, M25, M27), none waived; the proofs of M13 and M25 reached the 900-second limit of the mutant script in one run at a load average above 20 | at most 2 waived in the whole table | `make mutants` |
+| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | 29 killed (M11 now by `unit-qload`), 3 proved equivalent by eqy (M13, M25, M27), none waived; the proofs of M13 and M25 reached the 900-second limit of the mutant script in one run at a load average above 20. After the metadata hub change the fetch mutants were rerun: M29 killed, and M18 survived until the hub's checker asserted its round robin, which kills it | at most 2 waived in the whole table | `make mutants` |
 | line and branch coverage of `rtl/` | lines 99.8% (1324 of 1326), branches 99.4% (1574 of 1584), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
@@ -152,7 +152,7 @@ one. The top has not been synthesized at 32 rows (see Known issues).
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
 | write-back `bza_wb`, 32 rows | 929,341 | 133,008 | 67 | -1.12 ns | `make synth-wb` |
-| fetch `bza_fetch` | 138,457 | 45,500 | 96 | +1.15 ns | `make synth-fetch` |
+| fetch `bza_fetch` | 160,897 | 57,411 | 128 | +0.74 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
 | walker `bza_walker` | 88,707 | 14,227 | 8 | +1.16 ns | `make synth-walk` |
@@ -160,7 +160,7 @@ one. The top has not been synthesized at 32 rows (see Known issues).
 | write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,206,998 | 3,562,606 | 195 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,229,438 | 3,574,517 | 227 | | sum of the unit rows above |
 
 Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
 constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
@@ -301,23 +301,22 @@ before.
   against the test's limit of 20,000. The likely cause, not traced, is that batch
   jobs over 4,096 tokens are split and their own combines queue behind the long
   one. `combine_beside_decode_short`, whose jobs are not split, passes.
-- Sustained read rate misses both targets. The decode batch reaches 0.772 tokens per
-  cycle against 0.90 (0.839 with whole-burst returns). Almost every idle R-channel
-  cycle then has all 8 reorder slots of its port taken, by bursts in their memory
-  latency or by complete bursts that wait for in-order consumption or for their rows
-  to be read, and the 0.90 target also equals the whole port supply that the R-channel
-  stalls leave before any metadata is read. The interleaved rate is 0.025 lower, and
-  the whole-burst rate 0.010 higher, than on the design before a slot's next burst
-  waited for its old rows. Back-to-back 128-token jobs reach 0.703 against 0.75 (0.662
-  with whole-burst returns). An append slot lives exactly as long as its partition
-  stays in the fetch path (709 cycles, 753 with whole-burst returns), and four
-  partitions of 128 tokens in that time bound the rate at 0.722 (0.680), against the
-  683 cycles that 0.75 allows. The 16 metadata slots of the hub are all busy in 85% of
-  the cycles and hold back the scale-pair reads. At n = 4 the decode batch reaches
-  0.755 (0.805 with whole-burst returns) and the short jobs 0.497 (0.494), and the Q
-  and metadata reads of a 128-token job leave a ceiling of 0.67 under the memory
-  model. `doc/microarchitecture.rst` (Performance) gives the account of each run. The
-  perf tests are in `dv/tests/cases/known_issues.list`.
+- Sustained read rate misses both targets. The decode batch reaches 0.773 tokens per
+  cycle against 0.90 (0.849 with whole-burst returns). Most idle R-channel cycles then
+  have all 8 reorder slots of their port taken, by bursts in their memory latency or
+  by complete bursts that wait for in-order consumption or for their rows to be read,
+  and the 0.90 target also equals the whole port supply that the R-channel stalls
+  leave before any metadata is read. Back-to-back 128-token jobs reach 0.732 against
+  0.75 (0.748 with whole-burst returns). Since the metadata hub frees a burst's ID at
+  its last beat and the block queue of the KV burst issue holds 32 entries, their
+  idle cycles wait mostly for reorder slots, and the four append slots, held 680 and
+  667 cycles on average, bound the rate at 0.753 and 0.768 in the two runs. At n = 4
+  the short jobs reach 0.590, and the Q and metadata reads of a 128-token job leave a
+  ceiling of 0.67 under the memory model. The decode batch at n = 4 (0.755, 0.805
+  with whole-burst returns) and the short jobs at n = 4 with whole-burst returns
+  (0.494) were last measured before the metadata hub change. `doc/microarchitecture.rst`
+  (Performance) gives the account of each run. The perf tests are in
+  `dv/tests/cases/known_issues.list`.
 - The specification does not say whether `bready` is asserted in every cycle. The harness
   counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
   from reset to the first write and at times later while responses are still in their
@@ -329,6 +328,13 @@ before.
   rebuilt as a background engine after the previous synthesis of the unit, and its
   buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
   rebuilt combiner.
+- A tail scale-pair read of the append path (requester 5 of the metadata hub) that the
+  write tracker holds is issued even after an older failed append of the sequence has
+  marked its job, because the hub exempts that requester from every kill. The read
+  then waits only for the failed append's reservations to be released, so it reads a
+  range that the failed append reserved, which `doc/interface.rst` (Appends) rules out
+  for a marked job. This was found by reading the RTL. No test shows it yet, and the
+  harness does not check for it.
 - `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
   source read before the first of them writes output. A fifth job enters the fetch
   path only when the first leaves it (four fetch slots), and its block-table read and
