@@ -868,6 +868,13 @@ one-beat M* read costs one cycle of a single beat. After the last beat of a row 
 waits until the merged row has moved to the present registers. A beat of a stopped
 entry is not read. The burst's region is freed once all its beats have arrived.
 
+The burst at the head of the queue is held in registers of its own, with its port and
+region also kept as a one-hot select of the 12 beat counts, and it is loaded from the
+queue in the cycle after its push at the earliest. A region is released, in the buffer
+and in the read engine, in the cycle after its last beat is read or discarded, so the
+decision that ends a burst drives no beat count in the cycle in which it is made. The
+region cannot be reserved again before that cycle, so the delay changes no count.
+
 The merge (``bza_wb_comb_merge``) decodes record headers in its first stage, scales
 every word of a beat by 2^(M - M*) in the next two and reads the merge register that
 the word adds to in the third. The adder is ``bza_wb_fpadd``, five stages, so a merge

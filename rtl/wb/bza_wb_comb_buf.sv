@@ -59,9 +59,10 @@ module bza_wb_comb_buf
     end
   end
 
-  // beats received and errors seen per region
+  // beats received and errors seen per region, cleared a cycle after the region is freed
   logic [COMB_COUNT_W-1:0] received[NUM_PORTS][COMB_PORT_BURSTS];
   logic [COMB_PORT_BURSTS-1:0] region_err[NUM_PORTS];
+  logic [COMB_PORT_BURSTS-1:0] free_hit[NUM_PORTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,7 +75,7 @@ module bza_wb_comb_buf
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int r = 0; r < COMB_PORT_BURSTS; r++) begin
-          if (free_valid && free_port == PORT_W'(p) && free_region == COMB_REGION_W'(r)) begin
+          if (free_hit[p][r]) begin
             received[p][r]   <= '0;
             region_err[p][r] <= 1'b0;
           end else if (in_valid[p] && in_region[p] == COMB_REGION_W'(r)) begin
@@ -88,32 +89,51 @@ module bza_wb_comb_buf
     end
   end
 
-  // request order
+  // request order, with the fields of the head burst in registers of their own
   comb_order_t order_q[COMB_ORDER_DEPTH];
   logic [ORDER_W-1:0] order_wr;
   logic [ORDER_W-1:0] order_rd;
-  logic [ORDER_COUNT_W-1:0] order_count;
+  logic [ORDER_COUNT_W-1:0] order_waiting;
+  logic [ORDER_COUNT_W-1:0] order_used;
   logic order_pop;
-  comb_order_t head;
-  logic head_valid;
+  logic head_load;
+  // the address of a burst is read at the head's place only for an error report
+  /* verilator lint_off UNUSEDSIGNAL */
+  comb_order_t next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign head = order_q[order_rd];
-  assign head_valid = order_count != '0;
-  assign order_space = order_count != ORDER_COUNT_W'(COMB_ORDER_DEPTH);
+  // The head keeps its port and region also as a one-hot region select, so that no decoded
+  // field drives the beat counts of every region through one gate.
+  logic head_valid;
+  logic head_marker;
+  logic [COMB_ENTRY_W-1:0] head_entry;
+  logic [PORT_W-1:0] head_port;
+  logic [COMB_REGION_W-1:0] head_region;
+  logic [COMB_PORT_BURSTS-1:0] head_slot[NUM_PORTS];
+  logic [COMB_COUNT_W-1:0] head_beats;
+  logic head_mstar;
+  logic head_row_end;
+  logic [ORDER_W-1:0] head_place;
+
+  assign next = order_q[order_rd];
+  assign order_space = order_used != ORDER_COUNT_W'(COMB_ORDER_DEPTH);
+  assign head_load = order_waiting != '0 && (!head_valid || order_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_wr <= '0;
       order_rd <= '0;
-      order_count <= '0;
+      order_waiting <= '0;
+      order_used <= '0;
     end else begin
       if (order_push) begin
         order_wr <= order_wr == ORDER_W'(COMB_ORDER_DEPTH - 1) ? '0 : order_wr + 1'b1;
       end
-      if (order_pop) begin
+      if (head_load) begin
         order_rd <= order_rd == ORDER_W'(COMB_ORDER_DEPTH - 1) ? '0 : order_rd + 1'b1;
       end
-      order_count <= order_count + ORDER_COUNT_W'(order_push) - ORDER_COUNT_W'(order_pop);
+      order_waiting <= order_waiting + ORDER_COUNT_W'(order_push) - ORDER_COUNT_W'(head_load);
+      order_used <= order_used + ORDER_COUNT_W'(order_push) - ORDER_COUNT_W'(order_pop);
     end
   end
 
@@ -123,13 +143,43 @@ module bza_wb_comb_buf
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else if (head_load) begin
+      head_valid <= 1'b1;
+    end else if (order_pop) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_marker <= next.marker;
+      head_entry  <= next.entry;
+      head_port   <= next.port;
+      head_region <= next.region;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int r = 0; r < COMB_PORT_BURSTS; r++) begin
+          head_slot[p][r] <= !next.marker && next.port == PORT_W'(p) &&
+              next.region == COMB_REGION_W'(r);
+        end
+      end
+      head_beats   <= COMB_COUNT_W'(next.beats_m1) + 1'b1;
+      head_mstar   <= next.mstar;
+      head_row_end <= next.row_end;
+      head_place   <= order_rd;
+    end
+  end
+
   // read-out of the head burst, two consecutive beats per cycle where they have arrived
-  logic [COMB_COUNT_W-1:0] read_index;
   logic [COMB_COUNT_W-1:0] arrived;
-  logic [COMB_COUNT_W-1:0] burst_beats;
   logic head_err;
-  logic head_discard;
+  logic [COMB_COUNT_W-1:0] read_index;
+  logic [COMB_COUNT_W-1:0] read_next;
+  logic [COMB_COUNT_W-1:0] remaining;
   logic head_burst;
+  logic head_discard;
   logic err_hold;
   logic [COMB_ENTRIES-1:0] reported;
   logic read_one;
@@ -140,32 +190,60 @@ module bza_wb_comb_buf
   logic raise_error;
   logic [RECORD_POS_W-1:0] pos;
 
-  assign arrived = received[head.port][head.region];
-  assign head_err = region_err[head.port][head.region];
-  assign burst_beats = COMB_COUNT_W'(head.beats_m1) + 1'b1;
-  assign head_burst = head_valid && !head.marker;
-  assign head_discard = head_burst && stop[head.entry];
+  always_comb begin
+    arrived  = '0;
+    head_err = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int r = 0; r < COMB_PORT_BURSTS; r++) begin
+        arrived  = arrived | (head_slot[p][r] ? received[p][r] : '0);
+        head_err = head_err || (head_slot[p][r] && region_err[p][r]);
+      end
+    end
+  end
+
+  assign head_burst = head_valid && !head_marker;
+  assign head_discard = head_burst && stop[head_entry];
 
   assign raise_error = head_burst && !head_discard && !err_hold && head_err &&
-      !reported[head.entry];
+      !reported[head_entry];
   assign read_any = head_burst && !head_discard && !row_wait && !err_hold && !raise_error &&
       arrived > read_index;
-  assign read_two = read_any && arrived > read_index + 1'b1 && burst_beats > read_index + 1'b1;
+  assign read_two = read_any && arrived > read_next && remaining > COMB_COUNT_W'(1);
   assign read_one = read_any && !read_two;
-  assign burst_done = read_any &&
-      read_index + (read_two ? COMB_COUNT_W'(2) : COMB_COUNT_W'(1)) == burst_beats;
-  assign discard_done = head_discard && arrived == burst_beats;
+  assign burst_done = read_any && (remaining == COMB_COUNT_W'(1) ||
+      (read_two && remaining == COMB_COUNT_W'(2)));
+  assign discard_done = head_discard && arrived == head_beats;
 
-  assign marker_valid = head_valid && head.marker;
+  assign marker_valid = head_valid && head_marker;
   assign order_pop = burst_done || discard_done || (marker_valid && marker_pop);
 
-  assign free_valid = burst_done || discard_done;
-  assign free_port = head.port;
-  assign free_region = head.region;
+  // the region is released a cycle after its last beat is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        free_hit[p] <= '0;
+      end
+    end else begin
+      free_valid <= burst_done || discard_done;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int r = 0; r < COMB_PORT_BURSTS; r++) begin
+          free_hit[p][r] <= (burst_done || discard_done) && head_slot[p][r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_port   <= head_port;
+    free_region <= head_region;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_index <= '0;
+      read_next <= COMB_COUNT_W'(1);
+      remaining <= '0;
       row_wait <= 1'b0;
       err_hold <= 1'b0;
       reported <= '0;
@@ -173,11 +251,24 @@ module bza_wb_comb_buf
     end else begin
       if (burst_done || discard_done) begin
         read_index <= '0;
-      end else if (read_any) begin
-        read_index <= read_index + (read_two ? COMB_COUNT_W'(2) : COMB_COUNT_W'(1));
+        read_next  <= COMB_COUNT_W'(1);
+      end else if (read_two) begin
+        read_index <= read_index + COMB_COUNT_W'(2);
+        read_next  <= read_next + COMB_COUNT_W'(2);
+      end else if (read_one) begin
+        read_index <= read_index + COMB_COUNT_W'(1);
+        read_next  <= read_next + COMB_COUNT_W'(1);
       end
 
-      if (burst_done && head.row_end) begin
+      if (head_load) begin
+        remaining <= COMB_COUNT_W'(next.beats_m1) + 1'b1;
+      end else if (read_two) begin
+        remaining <= remaining - COMB_COUNT_W'(2);
+      end else if (read_one) begin
+        remaining <= remaining - COMB_COUNT_W'(1);
+      end
+
+      if (burst_done && head_row_end) begin
         row_wait <= 1'b1;
       end else if (row_moved) begin
         row_wait <= 1'b0;
@@ -192,12 +283,12 @@ module bza_wb_comb_buf
       for (int e = 0; e < COMB_ENTRIES; e++) begin
         if (error_clear[e]) begin
           reported[e] <= 1'b0;
-        end else if (raise_error && head.entry == COMB_ENTRY_W'(e)) begin
+        end else if (raise_error && head_entry == COMB_ENTRY_W'(e)) begin
           reported[e] <= 1'b1;
         end
       end
 
-      if (read_any && head.mstar) begin
+      if (read_any && head_mstar) begin
         pos <= '0;
       end else if (read_two) begin
         pos <= pos >= RECORD_POS_W'(SCRATCH_ROW_BEATS - 2) ?
@@ -208,10 +299,11 @@ module bza_wb_comb_buf
     end
   end
 
+  // the error fields follow the head until a report is raised, and then hold
   always_ff @(posedge clk) begin
-    if (raise_error) begin
-      error_entry <= head.entry;
-      error_addr  <= head.addr;
+    if (!err_hold) begin
+      error_entry <= head_entry;
+      error_addr  <= order_q[head_place].addr;
     end
   end
 
@@ -243,8 +335,8 @@ module bza_wb_comb_buf
         .wr_en(in_valid[p] && !write_odd),
         .wr_addr({in_region[p], write_pair}),
         .wr_data(in_data[p]),
-        .rd_en(read_even && head.port == PORT_W'(p)),
-        .rd_addr({head.region, read_index[0] ? next_pair : read_index[COMB_BEAT_W-1:1]}),
+        .rd_en(read_even && head_port == PORT_W'(p)),
+        .rd_addr({head_region, read_index[0] ? next_pair : read_index[COMB_BEAT_W-1:1]}),
         .rd_data(even_data[p])
     );
 
@@ -256,8 +348,8 @@ module bza_wb_comb_buf
         .wr_en(in_valid[p] && write_odd),
         .wr_addr({in_region[p], write_pair}),
         .wr_data(in_data[p]),
-        .rd_en(read_odd && head.port == PORT_W'(p)),
-        .rd_addr({head.region, read_index[COMB_BEAT_W-1:1]}),
+        .rd_en(read_odd && head_port == PORT_W'(p)),
+        .rd_addr({head_region, read_index[COMB_BEAT_W-1:1]}),
         .rd_data(odd_data[p])
     );
   end
@@ -284,11 +376,11 @@ module bza_wb_comb_buf
 
   always_ff @(posedge clk) begin
     read_swap <= read_index[0];
-    read_port <= head.port;
-    read_mstar <= head.mstar;
+    read_port <= head_port;
+    read_mstar <= head_mstar;
     read_pos[0] <= pos;
     read_pos[1] <= pos == RECORD_POS_W'(SCRATCH_ROW_BEATS - 1) ? '0 : pos + 1'b1;
-    read_row_end <= burst_done && head.row_end;
+    read_row_end <= burst_done && head_row_end;
   end
 
   always_ff @(posedge clk) begin

@@ -288,7 +288,7 @@ bind bza_wb_comb bza_wb_comb_chk u_chk (
     .received(u_buf.received),
     .order_push(order_push),
     .order_space(order_space),
-    .order_empty(u_buf.order_count == '0),
+    .order_empty(u_buf.order_used == '0),
     .read_idle(u_read.state == u_read.RD_IDLE),
     .row_moved(row_moved),
     .present_full(present_full),
