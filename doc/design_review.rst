@@ -317,8 +317,9 @@ the rows about them name the checks that come with it.
        jobs' rows into one beat.
      - low
      - The divider alternates by row when both offer quarter 0, and collects
-       log-sum-exp words per source. Each source presents one job's rows at a
-       time.
+       log-sum-exp words in one register for the drain path and one for each
+       combine entry, because the combiner passes between its entries at row
+       boundaries.
      - ``random_mix_split``, ``hazard_long_combine_two``
    * - DR29
      - Where a failing scratch beat waits while its error report waits, and in

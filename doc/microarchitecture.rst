@@ -583,7 +583,8 @@ and hands complete rows to the normalization that both paths share.
      - its entry has ended and every output write is answered or dropped
    * - read engine and buffer
      - ``bza_wb_comb``
-     - up to 3 bursts per port in flight, 384 beats of buffer
+     - the read position of every entry taken, up to 3 bursts per port in flight,
+       384 beats of buffer
      - its last scratch beat is received
    * - merge and row registers
      - ``bza_wb_comb``
@@ -643,7 +644,7 @@ It makes at most one change per cycle, in this priority:
 2. unlink the lowest-numbered ready job that is stopped (``job_kill`` set, or failed
    in the write-back unit), and send its retirement, in a cycle in which the
    retirement port is free;
-3. unlink the head into the free entry at the combine queue's allocation pointer.
+3. unlink the head into the lowest free entry of the combine queue.
 
 Two last partitions of split jobs are at least two partitions apart, so appends
 leave the other changes at least every second cycle.
@@ -656,8 +657,12 @@ record.
 Combine queue
 ~~~~~~~~~~~~~
 
-The combine queue has ``COMB_ENTRIES`` (4) entries, filled and started in ring order
-by an allocation pointer and a start pointer. Running and ended entries own the
+The combine queue has ``COMB_ENTRIES`` (4) entries. The head of the ready list moves
+into the lowest free entry, and that entry's number is written to a start list of four
+places, so entries are started in the order in which they were filled. Entries end in
+any order, because the combiner serves its entries in turns (see Read engine, merge
+and row registers), and a ring of entries would keep every other entry waiting behind
+a long combine. Running and ended entries own the
 write-back owners 8 to 11 (owners 0 to 7 are the partition slots, ``OWNER_W`` is 4),
 so their output and log-sum-exp bursts are counted against the entry, dropped at
 issue while the entry's job is stopped, and their write errors reported against its
@@ -685,11 +690,11 @@ job.
      - free, once its pending beats are zero and its retirement is sent
    * - cancelled
      - stopped before it was started
-     - free, once its retirement is sent and the start pointer has passed it
+     - free, once its retirement is sent and it has left the start list
 
-The start pointer offers the entry it points to while that entry is queued and not
-stopped, with the job's parameters read from the RAM in the cycle before, and steps
-over a cancelled entry. Exactly one retirement is sent for the
+The start list offers the entry at its head while that entry is queued and not
+stopped, with the job's parameters read from the RAM in the cycle before, and drops a
+cancelled entry once its retirement is sent. Exactly one retirement is sent for the
 last partition of a split job: by the ready list, by a cancelled entry, or by an
 ended entry whose pending beats are zero. A combine retirement goes out only in a
 cycle in which the drain path retires nothing and the unit neither raises nor holds
@@ -756,7 +761,8 @@ The rules of the interface:
 
 * ``start_valid`` is high only for a queued entry whose ``stop`` is low, and may fall
   without ``start_ready`` only when that ``stop`` rises. Otherwise the start fields
-  hold until the handshake. The combiner takes entries in the order offered.
+  hold until the handshake. The combiner takes entries in the order offered, can hold
+  all four at once, and ends them in any order.
 * ``stop`` of an entry may rise at any time while it is queued or running, and stays
   high until the entry is free.
 * The combiner ends every entry that it took exactly once. Before ``end_valid`` it has
@@ -776,9 +782,11 @@ The rules of the interface:
 Rows reach normalization on the ports below, a quarter row (32 lanes) per cycle. The
 divider takes a whole row from one source, so the four quarters of a row follow
 each other without a gap once quarter 0 has been taken. When the drain path and the
-combiner both offer a quarter 0, the divider alternates between them by row. Each
-source presents the rows of one job at a time, in order, so the divider collects the
-log-sum-exp words of each source in a register of its own without mixing jobs.
+combiner both offer a quarter 0, the divider alternates between them by row. The
+drain path presents the rows of one job at a time. The combiner presents the rows of
+each entry in order but may pass to another entry at a row boundary, so the divider
+collects log-sum-exp words in one register for the drain path and one for each
+combine entry, chosen by the quarter's owner.
 
 .. list-table:: Combiner to normalization
    :header-rows: 1
@@ -806,8 +814,16 @@ Read engine, merge and row registers
 
 For each row the read engine first reads the header beat of the row's last record,
 which holds M*, and then the row's 17P beats in address order in bursts of up to 32
-beats, each cut at a 4 KB boundary. It may run ahead into the next row and into the
-next started entry while buffer space lasts. It issues at most one burst per cycle,
+beats, each cut at a 4 KB boundary. It keeps the read position of every entry it has
+taken (next row, row base, stride and the offset of the last record) and serves the
+entries in turns of whole rows. An entry keeps the turn for its next row until it has
+issued ``COMB_TURN_BEATS`` (512) data beats in the turn, and the turn then passes to
+the next entry held, in entry order. A row of a 120-partition job (2,040 data beats)
+is a turn of its own, while all 8 rows of a job of two partitions and one query token
+(34 data beats a row) fit in one turn, so a short combine waits for at most one row of
+a long one. Two cycles at the start of every row choose the entry and form the
+address of its M* beat. The engine runs ahead into later rows, of the same or another
+entry, while buffer space lasts. It issues at most one burst per cycle,
 to the next port in rotation that has a free combiner ID, skipping ports that have
 none, so one slow port does not stop the issue. In the cycle of the issue the
 burst's ID and region are reserved and its address enters the port's combiner
@@ -853,12 +869,16 @@ row waits while the present registers are full. No quarter therefore waits for a
 read response once offered.
 
 The combiner (``bza_wb_comb``) joins three modules. The read engine
-(``bza_wb_comb_read``) walks the rows of the entry it holds. For every burst it
-issues it pushes the burst's port, region, length, first address and place in the
-row into the request order queue of the buffer (``bza_wb_comb_buf``). The queue has
-16 places, one for each of the 12 regions and one for the end marker of each of the
-4 entries. Once the entry has issued its last burst, or in the cycle after ``stop``
-rises, the engine pushes the entry's end marker and can take the next entry.
+(``bza_wb_comb_read``) walks the rows of the entries it holds. For every burst it
+issues it pushes the burst's entry, port, region, length, first address and place in
+the row into the request order queue of the buffer (``bza_wb_comb_buf``). The queue
+has 16 places, one for each of the 12 regions and one for the end marker of each of
+the 4 entries. Once an entry has issued its last burst, the engine pushes the entry's
+end marker and drops its read position. The entry whose row is being read is closed
+in the same way in the cycle after its ``stop`` rises, and any other stopped entry
+when its turn comes. The request order therefore holds complete rows, a partial row
+only when its entry's marker follows it at once, and markers between rows, and the
+merge never sees the bursts of two rows interleaved.
 
 The buffer registers every R beat once on its way from the read port and writes it
 into its region, even beats into one RAM and odd beats into the other. The read-out
@@ -882,9 +902,12 @@ register is read six cycles before it is written, within the eight cycles betwee
 same lanes of two records, and no result is forwarded. A scaled value below the normal
 range, and a subnormal partial, is rounded once to nearest even as a subnormal. The
 merge registers start every row at +0. The present registers hold the row's sum* and
-acc* and M* as an integer for the log-sum-exp. A stopped entry's remaining rows are
-presented once its end marker is at the head of the queue and the merge has drained,
-and the merge registers are cleared for the next entry.
+acc* and M* as an integer for the log-sum-exp. Rows presented are counted per entry.
+A row whose last burst is discarded after ``stop`` is presented with undefined data
+once the merge has drained, and a stopped entry's rows that were never read are
+presented in the same way once its end marker is at the head of the queue. Each such
+presentation clears the merge registers, so a row of another entry never starts on a
+partial sum.
 
 A read error is found in request order. When the read-out would take a beat of a
 burst of which any beat has returned SLVERR or DECERR, it raises ``error_valid`` with
@@ -983,7 +1006,8 @@ drain for a read cannot close.
    * - reading, merging
      - ``stop`` rises. The combiner issues no further read of the entry, takes and
        discards the beats of its reads in flight as they arrive, presents the
-       remaining rows at once, and ends the entry once its last region is free.
+       remaining rows at once, and ends the entry once its last region is free. The
+       other entries go on being read and merged.
    * - presenting, writing
      - Output and log-sum-exp bursts of the entry are dropped at issue while its
        job is stopped, and bursts whose address has left complete. The entry

@@ -299,15 +299,20 @@ cycles of its combine. The others pass.
 
 The combiner also has a testbench of its own (``dv/unit/comb``), because its read
 order, region reuse and merge arithmetic are reached only slowly from the top level.
-It starts 24 jobs on the four entries of ``bza_comb_if``, 23 of 2 to 9 partitions and
-one of 120 partitions of 32 rows. Four port models answer with a latency of 50 to
+It starts 26 jobs on the four entries of ``bza_comb_if``, each on a free entry drawn at
+random. The first 23 have 2 to 9 partitions and run up to four at a time. A job of 120
+partitions of 32 rows then runs alone, and after it a job of 60 partitions of 32 rows
+runs with a job of 2 partitions of 8 rows started in the next cycle. The short job must
+end before the long one, in less than a quarter of its time. Four port models answer
+with a latency of 50 to
 167 cycles, take an address in 80% of cycles and return a beat in 90%, with the beats
 of different IDs interleaved (``+whole`` returns whole bursts). The records hold
 empty rows, partials more than 700 below M* and subnormal words. Three jobs are
 stopped at random cycles and two get a read error, one of them on the last beat of
 the last row. Every quarter of the other jobs is compared bit for bit with FP64 sums
 that the testbench computes in ``real`` arithmetic, and every entry must present all
-its rows and end once. The testbench prints the read rate of the 120-partition job.
+its rows and end once. The testbench prints the read rate of the 120-partition job
+and the combine times of the long and short pair.
 The fetch testbench drives the combiner's address path on every port beside the
 hub's requesters in its random traffic scenario and checks the data of every
 combiner beat.
