@@ -19,12 +19,9 @@ module bza_wb_comb
   assign unused_job = comb.start_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // entries taken, in the order in which their rows are presented
+  // parameters of the entries taken
   logic [QTOK_W-1:0] entry_qtok[COMB_ENTRIES];
   logic [ADDR_W-1:0] entry_out[COMB_ENTRIES];
-  logic [COMB_ENTRY_W-1:0] taken[COMB_ENTRIES];
-  logic [COMB_ENTRY_W-1:0] taken_wr;
-  logic [COMB_ENTRY_W-1:0] taken_rd;
   logic start;
   logic [COMB_ENTRIES-1:0] error_clear;
 
@@ -33,8 +30,7 @@ module bza_wb_comb
   always_ff @(posedge clk) begin
     if (start) begin
       entry_qtok[comb.start_entry] <= comb.start_qtok;
-      entry_out[comb.start_entry] <= comb.start_out;
-      taken[taken_wr] <= comb.start_entry;
+      entry_out[comb.start_entry]  <= comb.start_out;
     end
   end
 
@@ -44,6 +40,10 @@ module bza_wb_comb
       error_clear[comb.start_entry] = 1'b1;
     end
   end
+
+  function automatic logic [ROW_W-1:0] last_row_of(input logic [QTOK_W-1:0] qtok);
+    return ROW_W'(GROUP_HEADS * qtok - 1);
+  endfunction
 
   // read engine
   logic free_valid;
@@ -108,9 +108,12 @@ module bza_wb_comb
 
   // buffer and read-out in request order
   logic marker_valid;
+  logic [COMB_ENTRY_W-1:0] marker_entry;
   logic marker_pop;
-  logic row_moved;
+  logic row_done;
   logic row_wait;
+  logic row_flush;
+  logic [COMB_ENTRY_W-1:0] row_entry;
   logic reading;
   logic [1:0] merge_valid;
   logic [AXI_DATA_W-1:0] merge_data[2];
@@ -134,9 +137,12 @@ module bza_wb_comb
       .free_port(free_port),
       .free_region(free_region),
       .marker_valid(marker_valid),
+      .marker_entry(marker_entry),
       .marker_pop(marker_pop),
-      .row_moved(row_moved),
+      .row_done(row_done),
       .row_wait(row_wait),
+      .row_flush(row_flush),
+      .row_entry(row_entry),
       .reading(reading),
       .error_valid(comb.error_valid),
       .error_ready(comb.error_ready),
@@ -152,6 +158,7 @@ module bza_wb_comb
   // merge and present registers
   logic merge_busy;
   logic row_ready;
+  logic row_moved;
   logic row_clear;
   logic [QUARTER_W-1:0] quarter;
   logic signed [REF_MAX_W-1:0] present_max;
@@ -174,47 +181,49 @@ module bza_wb_comb
       .out_max(present_max)
   );
 
-  // Rows of the entry at the head are presented as they are merged. A stopped entry presents
-  // its remaining rows once its marker is reached and the merge is idle.
-  logic [COMB_ENTRY_W-1:0] entry;
-  logic [ROW_W-1:0] row;
-  logic [ROW_W-1:0] last_row;
-  logic rows_done;
+  // Rows are presented as they are merged, each counted against its own entry. A row whose
+  // last burst was discarded, and the rows that a stopped entry never read, are presented
+  // with undefined data once the merge has drained, which also clears the merge registers.
+  logic [ROW_W-1:0] shown[COMB_ENTRIES];
+  logic [COMB_ENTRIES-1:0] all_shown;
   logic present_full;
-  logic present_row;
-  logic flush_row;
-  logic entry_end;
+  logic [COMB_ENTRY_W-1:0] present_entry;
   logic [ROW_W-1:0] out_row;
+  logic drained;
+  logic flush_wait;
+  logic flush_marker;
+  logic present_row;
+  logic [COMB_ENTRY_W-1:0] row_owner;
+  logic entry_end;
 
-  assign entry = taken[taken_rd];
-  assign last_row = ROW_W'(GROUP_HEADS * entry_qtok[entry] - 1);
+  assign drained = !reading && !merge_busy && !present_full;
   assign row_moved = row_ready && !present_full;
-  assign flush_row = marker_valid && !rows_done && !row_wait && !reading && !merge_busy &&
-      !present_full;
-  assign row_clear = flush_row;
-  assign present_row = row_moved || flush_row;
-  assign entry_end = marker_valid && rows_done && !present_full;
+  assign flush_wait = row_wait && row_flush && drained;
+  assign flush_marker = marker_valid && !all_shown[marker_entry] && !row_wait && drained;
+  assign row_clear = flush_wait || flush_marker;
+  assign present_row = row_moved || row_clear;
+  assign row_owner = flush_marker ? marker_entry : row_entry;
+  assign row_done = row_moved || flush_wait;
+  assign entry_end = marker_valid && all_shown[marker_entry] && !present_full;
   assign marker_pop = entry_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      taken_wr <= '0;
-      taken_rd <= '0;
+      all_shown <= '0;
       present_full <= 1'b0;
-      rows_done <= 1'b0;
-      row <= '0;
       quarter <= '0;
-    end else begin
-      if (start) begin
-        taken_wr <= taken_wr + 1'b1;
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        shown[e] <= '0;
       end
-      if (entry_end) begin
-        taken_rd <= taken_rd + 1'b1;
-        rows_done <= 1'b0;
-        row <= '0;
-      end else if (present_row) begin
-        rows_done <= row == last_row;
-        row <= row + 1'b1;
+    end else begin
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        if (start && comb.start_entry == COMB_ENTRY_W'(e)) begin
+          shown[e] <= '0;
+          all_shown[e] <= 1'b0;
+        end else if (present_row && row_owner == COMB_ENTRY_W'(e)) begin
+          shown[e] <= shown[e] + 1'b1;
+          all_shown[e] <= shown[e] == last_row_of(entry_qtok[e]);
+        end
       end
       if (present_row) begin
         present_full <= 1'b1;
@@ -229,22 +238,23 @@ module bza_wb_comb
 
   always_ff @(posedge clk) begin
     if (present_row) begin
-      out_row <= row;
+      out_row <= shown[row_owner];
+      present_entry <= row_owner;
     end
   end
 
   assign comb.end_valid = rst_n && entry_end;
-  assign comb.end_entry = entry;
+  assign comb.end_entry = marker_entry;
 
   assign out_valid = rst_n && present_full;
   assign out_meta = '{
-          owner: entry_owner(entry),
+          owner: entry_owner(present_entry),
           combined: 1'b1,
           row: out_row,
           quarter: quarter,
-          last_row: out_row == last_row,
-          qtok: entry_qtok[entry],
-          out_ptr: entry_out[entry],
+          last_row: out_row == last_row_of(entry_qtok[present_entry]),
+          qtok: entry_qtok[present_entry],
+          out_ptr: entry_out[present_entry],
           ref_max: present_max
       };
 

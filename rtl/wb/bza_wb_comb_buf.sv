@@ -17,9 +17,12 @@ module bza_wb_comb_buf
     output logic [PORT_W-1:0] free_port,
     output logic [COMB_REGION_W-1:0] free_region,
     output logic marker_valid,
+    output logic [COMB_ENTRY_W-1:0] marker_entry,
     input logic marker_pop,
-    input logic row_moved,
+    input logic row_done,
     output logic row_wait,
+    output logic row_flush,
+    output logic [COMB_ENTRY_W-1:0] row_entry,
     output logic reading,
     output logic error_valid,
     input logic error_ready,
@@ -212,9 +215,10 @@ module bza_wb_comb_buf
   assign read_one = read_any && !read_two;
   assign burst_done = read_any && (remaining == COMB_COUNT_W'(1) ||
       (read_two && remaining == COMB_COUNT_W'(2)));
-  assign discard_done = head_discard && arrived == head_beats;
+  assign discard_done = head_discard && !row_wait && arrived == head_beats;
 
   assign marker_valid = head_valid && head_marker;
+  assign marker_entry = head_entry;
   assign order_pop = burst_done || discard_done || (marker_valid && marker_pop);
 
   // the region is released a cycle after its last beat is taken
@@ -245,6 +249,7 @@ module bza_wb_comb_buf
       read_next <= COMB_COUNT_W'(1);
       remaining <= '0;
       row_wait <= 1'b0;
+      row_flush <= 1'b0;
       err_hold <= 1'b0;
       reported <= '0;
       pos <= '0;
@@ -268,9 +273,11 @@ module bza_wb_comb_buf
         remaining <= remaining - COMB_COUNT_W'(1);
       end
 
-      if (burst_done && head_row_end) begin
-        row_wait <= 1'b1;
-      end else if (row_moved) begin
+      // a row whose last burst is discarded is presented without its merge
+      if ((burst_done || discard_done) && head_row_end) begin
+        row_wait  <= 1'b1;
+        row_flush <= discard_done;
+      end else if (row_done) begin
         row_wait <= 1'b0;
       end
 
@@ -296,6 +303,12 @@ module bza_wb_comb_buf
       end else if (read_one) begin
         pos <= pos == RECORD_POS_W'(SCRATCH_ROW_BEATS - 1) ? '0 : pos + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((burst_done || discard_done) && head_row_end) begin
+      row_entry <= head_entry;
     end
   end
 

@@ -32,9 +32,19 @@ module bza_wb_comb_chk
     input logic [COMB_REGION_W-1:0] free_region,
     input logic [COMB_COUNT_W-1:0] received[NUM_PORTS][COMB_PORT_BURSTS],
     input logic order_push,
+    input logic order_marker,
+    input logic [COMB_ENTRY_W-1:0] order_entry,
+    input logic order_mstar,
+    input logic order_row_end,
     input logic order_space,
     input logic order_empty,
     input logic read_idle,
+    input logic [COMB_ENTRIES-1:0] read_held,
+    input logic reading_row,
+    input logic [COMB_ENTRY_W-1:0] read_entry,
+    input logic present_row,
+    input logic [COMB_ENTRY_W-1:0] row_owner,
+    input logic [COMB_ENTRIES-1:0] all_shown,
     input logic row_moved,
     input logic present_full,
     input logic out_valid,
@@ -212,6 +222,49 @@ module bza_wb_comb_chk
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_space)
   else $error("combiner request order overflows");
 
+  // Entries are served in turns of whole rows, so the bursts of a row follow each other in
+  // the request order, and a marker follows a complete row or a partial row of its own entry.
+  logic open_row;
+  logic [COMB_ENTRY_W-1:0] open_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_row <= 1'b0;
+    end else if (order_push) begin
+      open_row <= !order_marker && !order_row_end;
+    end
+    if (order_push) begin
+      open_entry <= order_entry;
+    end
+  end
+
+  a_row_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push && open_row |->
+                   order_entry == open_entry)
+  else
+    $error("combiner request order mixes the rows of entries %0d and %0d", open_entry, order_entry);
+
+  a_row_starts_mstar :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push && !open_row &&
+                   !order_marker |-> order_mstar)
+  else $error("combiner row of entry %0d does not start with its M* read", order_entry);
+
+  // read positions belong to entries taken, and no entry shows more than its 8n rows
+  for (genvar e = 0; e < COMB_ENTRIES; e++) begin : g_entry
+    a_read_held :
+    assert property (@(posedge clk) disable iff (!rst_n) read_held[e] |-> held[e])
+    else $error("combiner reads entry %0d, which it does not hold", e);
+  end
+
+  a_shown_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) present_row |->
+                   held[row_owner] && !all_shown[row_owner])
+  else $error("combiner presented a row of entry %0d beyond its last", row_owner);
+
+  a_reading_held :
+  assert property (@(posedge clk) disable iff (!rst_n) reading_row |-> read_held[read_entry])
+  else $error("combiner issues reads for entry %0d without its read position", read_entry);
+
   // with no entry held, no region stays reserved
   logic any_busy;
 
@@ -287,9 +340,19 @@ bind bza_wb_comb bza_wb_comb_chk u_chk (
     .free_region(free_region),
     .received(u_buf.received),
     .order_push(order_push),
+    .order_marker(order_item.marker),
+    .order_entry(order_item.entry),
+    .order_mstar(order_item.mstar),
+    .order_row_end(order_item.row_end),
     .order_space(order_space),
     .order_empty(u_buf.order_used == '0),
-    .read_idle(u_read.state == u_read.RD_IDLE),
+    .read_idle(u_read.held == '0),
+    .read_held(u_read.held),
+    .reading_row(u_read.state == u_read.RD_HEADER || u_read.state == u_read.RD_DATA),
+    .read_entry(u_read.entry),
+    .present_row(present_row),
+    .row_owner(row_owner),
+    .all_shown(all_shown),
     .row_moved(row_moved),
     .present_full(present_full),
     .out_valid(out_valid),

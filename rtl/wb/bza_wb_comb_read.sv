@@ -30,14 +30,25 @@ module bza_wb_comb_read
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned BOUNDARY_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned ROOM_W = $clog2(BOUNDARY_BEATS + 1);
+  localparam int unsigned TURN_W = $clog2(COMB_TURN_BEATS + 1);
 
-  typedef enum logic [1:0] {
-    RD_IDLE,
+  typedef enum logic [2:0] {
+    RD_PICK,
+    RD_ADDR,
     RD_HEADER,
     RD_DATA,
     RD_MARK
   } read_state_e;
 
+  // read position of every entry taken, kept between its turns
+  logic [COMB_ENTRIES-1:0] held;
+  logic [ROW_W-1:0] held_row[COMB_ENTRIES];
+  logic [ROW_W-1:0] held_last_row[COMB_ENTRIES];
+  logic [STRIDE_W-1:0] held_stride[COMB_ENTRIES];
+  logic [STRIDE_W-1:0] held_last_record[COMB_ENTRIES];
+  logic [BEAT_ADDR_W-1:0] held_row_base[COMB_ENTRIES];
+
+  // the row being read
   read_state_e state;
   logic [COMB_ENTRY_W-1:0] entry;
   logic [ROW_W-1:0] row;
@@ -45,11 +56,35 @@ module bza_wb_comb_read
   logic [STRIDE_W-1:0] stride;
   logic [STRIDE_W-1:0] last_record;
   logic [BEAT_ADDR_W-1:0] row_base;
+  logic [BEAT_ADDR_W-1:0] header_addr;
   logic [BEAT_ADDR_W-1:0] addr;
   logic [STRIDE_W-1:0] left;
+  logic [TURN_W-1:0] turn_beats;
   logic [COMB_PORT_BURSTS-1:0] region_busy[NUM_PORTS];
 
-  assign start_ready = rst_n && state == RD_IDLE;
+  assign start_ready = rst_n && !held[start_entry];
+
+  // The entry that read the last row keeps its turn until it has issued COMB_TURN_BEATS
+  // beats in it. The turn then passes to the next entry held, in entry order.
+  logic turn_kept;
+  logic [COMB_ENTRY_W-1:0] pick;
+  logic pick_found;
+
+  assign turn_kept = held[entry] && turn_beats < TURN_W'(COMB_TURN_BEATS);
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick = entry;
+    for (int step = COMB_ENTRIES; step >= 1; step--) begin
+      if (held[entry+COMB_ENTRY_W'(step)]) begin
+        pick_found = 1'b1;
+        pick = entry + COMB_ENTRY_W'(step);
+      end
+    end
+    if (turn_kept) begin
+      pick = entry;
+    end
+  end
 
   // burst size, cut at 32 beats, the end of the row and the 4 KB boundary
   logic [ROOM_W-1:0] room;
@@ -81,6 +116,7 @@ module bza_wb_comb_read
   logic [COMB_REGION_W-1:0] region[NUM_PORTS];
   logic [NUM_PORTS-1:0] port_open;
   logic issue;
+  logic row_end;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_open
     assign port_open[p] = !ar_valid[p] && !(&region_busy[p]);
@@ -108,17 +144,25 @@ module bza_wb_comb_read
 
   assign issue = (state == RD_HEADER || state == RD_DATA) && !stop[entry] && port_found &&
       order_space;
+  assign row_end = issue && state == RD_DATA && row_done;
 
-  // walk of the entry's rows
+  // A row is read whole once begun, and an entry other than the one being read is closed
+  // only when its turn comes, so every marker follows a complete row or a partial row of
+  // its own entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= RD_IDLE;
+      state <= RD_PICK;
+      entry <= '0;
     end else begin
       unique case (state)
-        RD_IDLE: begin
-          if (start_valid) begin
-            state <= RD_HEADER;
+        RD_PICK: begin
+          if (pick_found) begin
+            entry <= pick;
+            state <= stop[pick] ? RD_MARK : RD_ADDR;
           end
+        end
+        RD_ADDR: begin
+          state <= stop[entry] ? RD_MARK : RD_HEADER;
         end
         RD_HEADER, RD_DATA: begin
           if (stop[entry]) begin
@@ -127,13 +171,13 @@ module bza_wb_comb_read
             if (state == RD_HEADER) begin
               state <= RD_DATA;
             end else if (row_done) begin
-              state <= row == last_row ? RD_MARK : RD_HEADER;
+              state <= row == last_row ? RD_MARK : RD_PICK;
             end
           end
         end
         default: begin
           if (order_space) begin
-            state <= RD_IDLE;
+            state <= RD_PICK;
           end
         end
       endcase
@@ -141,32 +185,71 @@ module bza_wb_comb_read
   end
 
   always_ff @(posedge clk) begin
-    if (start_valid && start_ready) begin
-      entry <= start_entry;
-      row <= '0;
-      last_row <= ROW_W'(GROUP_HEADS * start_qtok - 1);
-      stride <= STRIDE_W'(start_count) * STRIDE_W'(SCRATCH_ROW_BEATS);
-      last_record <= (STRIDE_W'(start_count) - 1'b1) * STRIDE_W'(SCRATCH_ROW_BEATS);
-      row_base <= start_scratch[ADDR_W-1:BEAT_SHIFT];
-    end else if (issue) begin
-      if (state == RD_HEADER) begin
-        addr <= row_base;
-        left <= stride;
-      end else begin
-        addr <= addr + BEAT_ADDR_W'(beats);
-        left <= left - STRIDE_W'(beats);
-        if (row_done) begin
-          row <= row + 1'b1;
-          row_base <= row_base + BEAT_ADDR_W'(stride);
+    if (!rst_n) begin
+      turn_beats <= '0;
+    end else if (state == RD_PICK && pick_found && !turn_kept) begin
+      turn_beats <= '0;
+    end else if (issue && state == RD_DATA && turn_beats < TURN_W'(COMB_TURN_BEATS)) begin
+      turn_beats <= turn_beats + TURN_W'(beats);
+    end
+  end
+
+  // read positions, loaded at the start and stored back at the end of every row
+  logic mark_done;
+
+  assign mark_done = state == RD_MARK && order_space;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        if (start_valid && start_ready && start_entry == COMB_ENTRY_W'(e)) begin
+          held[e] <= 1'b1;
+        end else if (mark_done && entry == COMB_ENTRY_W'(e)) begin
+          held[e] <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < COMB_ENTRIES; e++) begin
+      if (start_valid && start_ready && start_entry == COMB_ENTRY_W'(e)) begin
+        held_row[e] <= '0;
+        held_last_row[e] <= ROW_W'(GROUP_HEADS * start_qtok - 1);
+        held_stride[e] <= STRIDE_W'(start_count) * STRIDE_W'(SCRATCH_ROW_BEATS);
+        held_last_record[e] <= (STRIDE_W'(start_count) - 1'b1) * STRIDE_W'(SCRATCH_ROW_BEATS);
+        held_row_base[e] <= start_scratch[ADDR_W-1:BEAT_SHIFT];
+      end else if (row_end && entry == COMB_ENTRY_W'(e)) begin
+        held_row[e] <= row + 1'b1;
+        held_row_base[e] <= row_base + BEAT_ADDR_W'(stride);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == RD_PICK) begin
+      row <= held_row[pick];
+      last_row <= held_last_row[pick];
+      stride <= held_stride[pick];
+      last_record <= held_last_record[pick];
+      row_base <= held_row_base[pick];
+    end
+    if (state == RD_ADDR) begin
+      header_addr <= row_base + BEAT_ADDR_W'(last_record);
+      addr <= row_base;
+      left <= stride;
+    end else if (issue && state == RD_DATA) begin
+      addr <= addr + BEAT_ADDR_W'(beats);
+      left <= left - STRIDE_W'(beats);
     end
   end
 
   // the header beat of the row's last record holds M*
   logic [BEAT_ADDR_W-1:0] burst_addr;
 
-  assign burst_addr = state == RD_HEADER ? row_base + BEAT_ADDR_W'(last_record) : addr;
+  assign burst_addr = state == RD_HEADER ? header_addr : addr;
 
   // one address register per port, whose region is reserved as it is loaded
   always_ff @(posedge clk) begin
@@ -206,7 +289,7 @@ module bza_wb_comb_read
   end
 
   // request order for the merge, closed by a marker once the entry issues no more
-  assign order_push = issue || (state == RD_MARK && order_space);
+  assign order_push = issue || mark_done;
 
   always_comb begin
     order_item = '0;

@@ -190,18 +190,26 @@ module bza_wb_div
       .out_word(lse_word)
   );
 
-  // collect a job's words, one set per source
-  logic [MAX_ROWS-1:0][FP32_W-1:0] collected[2];
+  // Collect a job's words in one set for the drain path and one for each combine entry,
+  // because the combiner alternates between its entries at row boundaries.
+  localparam int unsigned SETS = 1 + COMB_ENTRIES;
+  localparam int unsigned SET_W = $clog2(SETS);
+
+  logic [MAX_ROWS-1:0][FP32_W-1:0] collected[SETS];
   logic [MAX_ROWS-1:0][FP32_W-1:0] merged;
+  logic [SET_W-1:0] set;
+
+  assign set = lse_meta.combined ?
+      SET_W'(1) + SET_W'(COMB_ENTRY_W'(lse_meta.owner - OWNER_W'(SLOTS))) : '0;
 
   always_comb begin
-    merged = collected[lse_meta.combined];
+    merged = collected[set];
     merged[lse_meta.row] = lse_word;
   end
 
   always_ff @(posedge clk) begin
     if (enable && lse_valid) begin
-      collected[lse_meta.combined] <= merged;
+      collected[set] <= merged;
     end
   end
 

@@ -43,6 +43,7 @@ package bza_wb_pkg;
   localparam int unsigned COMB_ORDER_DEPTH = NUM_PORTS * COMB_PORT_BURSTS + COMB_ENTRIES;
   localparam int unsigned RECORD_POS_W = $clog2(SCRATCH_ROW_BEATS);
   localparam int unsigned MSTAR_WORD = 2;
+  localparam int unsigned COMB_TURN_BEATS = 512;
 
   // a scratch burst of the combiner, or the end of an entry's reads, in request order
   typedef struct packed {

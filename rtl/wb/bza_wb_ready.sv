@@ -62,8 +62,31 @@ module bza_wb_ready
   logic [COMB_ENTRIES-1:0] stop;
   logic [COMB_ENTRIES-1:0] retired;
   logic [PENDING_W-1:0] pending[COMB_ENTRIES];
-  logic [COMB_ENTRY_W-1:0] alloc_ptr;
+
+  // The head of the ready list takes the lowest free entry, and a start list keeps the
+  // entries in the order in which they were filled, because entries end in any order.
+  localparam int unsigned ORDER_COUNT_W = $clog2(COMB_ENTRIES + 1);
+
+  logic [COMB_ENTRY_W-1:0] alloc_entry;
+  logic alloc_found;
+  logic [COMB_ENTRY_W-1:0] start_order[COMB_ENTRIES];
+  logic [COMB_ENTRY_W-1:0] order_wr;
+  logic [COMB_ENTRY_W-1:0] order_rd;
+  logic [ORDER_COUNT_W-1:0] order_count;
   logic [COMB_ENTRY_W-1:0] start_ptr;
+
+  always_comb begin
+    alloc_found = 1'b0;
+    alloc_entry = '0;
+    for (int e = COMB_ENTRIES - 1; e >= 0; e--) begin
+      if (state[e] == EN_FREE) begin
+        alloc_found = 1'b1;
+        alloc_entry = COMB_ENTRY_W'(e);
+      end
+    end
+  end
+
+  assign start_ptr = start_order[order_rd];
 
   assign comb.stop = stop;
   assign entry_stopped = stop;
@@ -110,7 +133,7 @@ module bza_wb_ready
   logic [JOB_W-1:0] target_prev;
   logic [JOB_W-1:0] target_next;
 
-  assign pop = listed && !push_valid && !unlink_stopped && state[alloc_ptr] == EN_FREE;
+  assign pop = listed && !push_valid && !unlink_stopped && alloc_found;
   assign unlink = pop || unlink_stopped;
   assign target = unlink_stopped ? stopped_job : head;
   assign target_prev = prev_job[target];
@@ -167,7 +190,7 @@ module bza_wb_ready
           out: push_out[ADDR_W-1:6]
       };
 
-  assign offer_read = state[start_ptr] == EN_QUEUED && !offer_loaded;
+  assign offer_read = order_count != '0 && state[start_ptr] == EN_QUEUED && !offer_loaded;
 
   bza_ram_1r1w #(
       .DEPTH(NUM_JOBS),
@@ -191,8 +214,8 @@ module bza_wb_ready
   logic start_fire;
   logic skip;
 
-  assign comb.start_valid = rst_n && offer_loaded && state[start_ptr] == EN_QUEUED &&
-      !stop[start_ptr];
+  assign comb.start_valid = rst_n && offer_loaded && order_count != '0 &&
+      state[start_ptr] == EN_QUEUED && !stop[start_ptr];
   assign comb.start_entry = start_ptr;
   assign comb.start_job = entry_job[start_ptr];
   assign comb.start_qtok = params.qtok;
@@ -200,23 +223,31 @@ module bza_wb_ready
   assign comb.start_scratch = {params.scratch, 6'd0};
   assign comb.start_out = {params.out, 6'd0};
   assign start_fire = comb.start_valid && comb.start_ready;
-  assign skip = state[start_ptr] == EN_CANCELLED && retired[start_ptr];
+  assign skip = order_count != '0 && state[start_ptr] == EN_CANCELLED && retired[start_ptr];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offer_loaded <= 1'b0;
-      alloc_ptr <= '0;
-      start_ptr <= '0;
+      order_wr <= '0;
+      order_rd <= '0;
+      order_count <= '0;
     end else begin
       if (start_fire || skip) begin
         offer_loaded <= 1'b0;
-        start_ptr <= start_ptr + 1'b1;
+        order_rd <= order_rd + 1'b1;
       end else if (offer_read) begin
         offer_loaded <= 1'b1;
       end
       if (pop) begin
-        alloc_ptr <= alloc_ptr + 1'b1;
+        order_wr <= order_wr + 1'b1;
       end
+      order_count <= order_count + ORDER_COUNT_W'(pop) - ORDER_COUNT_W'(start_fire || skip);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      start_order[order_wr] <= alloc_entry;
     end
   end
 
@@ -233,7 +264,7 @@ module bza_wb_ready
     end else begin
       for (int e = 0; e < COMB_ENTRIES; e++) begin
         automatic logic [PENDING_W-1:0] beats = pending[e];
-        if (pop && alloc_ptr == COMB_ENTRY_W'(e)) begin
+        if (pop && alloc_entry == COMB_ENTRY_W'(e)) begin
           state[e] <= EN_QUEUED;
           entry_job[e] <= head;
           stop[e] <= 1'b0;

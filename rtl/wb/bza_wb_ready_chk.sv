@@ -28,6 +28,10 @@ module bza_wb_ready_chk
     input logic [COMB_ENTRIES-1:0] entry_free,
     input logic [COMB_ENTRIES-1:0] entry_queued,
     input logic [COMB_ENTRIES-1:0] entry_running,
+    input logic [COMB_ENTRIES-1:0] entry_cancelled,
+    input logic [COMB_ENTRY_W-1:0] start_order[COMB_ENTRIES],
+    input logic [COMB_ENTRY_W-1:0] order_rd,
+    input logic [$clog2(COMB_ENTRIES+1)-1:0] order_count,
     input logic ack_valid,
     input logic [PENDING_W-1:0] ack_pending,
     input logic [BURST_LEN_W-1:0] ack_len,
@@ -75,6 +79,26 @@ module bza_wb_ready_chk
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |->
                    entry_queued[start_entry] && !stop[start_entry])
   else $error("combine start offered for an entry that is not queued");
+
+  // the start list holds exactly the entries that are queued or cancelled, each once
+  for (genvar e = 0; e < COMB_ENTRIES; e++) begin : g_listed
+    int unsigned places;
+
+    always_comb begin
+      places = 0;
+      for (int i = 0; i < COMB_ENTRIES; i++) begin
+        if (i < int'(order_count) &&
+            start_order[COMB_ENTRY_W'(int'(order_rd) + i)] == COMB_ENTRY_W'(e)) begin
+          places++;
+        end
+      end
+    end
+
+    a_start_list :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     places == ((entry_queued[e] || entry_cancelled[e]) ? 1 : 0))
+    else $error("combine entry %0d is %0d times in the start list", e, places);
+  end
 
   a_end_running :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> entry_running[end_entry])
@@ -172,6 +196,15 @@ bind bza_wb_ready bza_wb_ready_chk u_chk (
     .entry_running({
       state[3] == EN_RUNNING, state[2] == EN_RUNNING, state[1] == EN_RUNNING, state[0] == EN_RUNNING
     }),
+    .entry_cancelled({
+      state[3] == EN_CANCELLED,
+      state[2] == EN_CANCELLED,
+      state[1] == EN_CANCELLED,
+      state[0] == EN_CANCELLED
+    }),
+    .start_order(start_order),
+    .order_rd(order_rd),
+    .order_count(order_count),
     .ack_valid(ack_valid),
     .ack_pending(pending[ack_entry]),
     .ack_len(ack_len),

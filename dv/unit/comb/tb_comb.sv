@@ -7,9 +7,12 @@ module tb_comb;
   import bza_wb_pkg::*;
 
   localparam int unsigned WATCHDOG = 2000000;
-  localparam int unsigned JOBS = 24;
-  localparam int unsigned RATE_JOB = JOBS - 1;
+  localparam int unsigned RATE_JOB = 23;
   localparam int unsigned RATE_PARTS = 120;
+  localparam int unsigned LONG_JOB = RATE_JOB + 1;
+  localparam int unsigned LONG_PARTS = 60;
+  localparam int unsigned SHORT_JOB = RATE_JOB + 2;
+  localparam int unsigned JOBS = SHORT_JOB + 1;
   localparam longint unsigned REGION_BASE = 64'h2_0000_0000;
   localparam longint unsigned REGION_SIZE = 64'h100_0000;
   localparam real NEG_INF = $bitstoreal(64'hFFF0_0000_0000_0000);
@@ -161,7 +164,8 @@ module tb_comb;
     end
   endfunction
 
-  // queue side: entries started in ring order
+  // Queue side: each job takes a free entry drawn at random. The rate job starts once every
+  // earlier job has ended, and the long and short pair once the rate job has ended.
   int entry_job[COMB_ENTRIES];
   bit entry_busy[COMB_ENTRIES];
   int next_job = 0;
@@ -187,7 +191,6 @@ module tb_comb;
       if (comb_if.start_valid && comb_if.start_ready) begin
         job_started_at[next_job] = cycle;
         next_job++;
-        next_entry = (next_entry + 1) % COMB_ENTRIES;
         comb_if.start_valid <= 1'b0;
       end
       if (comb_if.end_valid) begin
@@ -226,9 +229,22 @@ module tb_comb;
         stop_delay[e] = $urandom_range(12, 2);
       end
       if (!comb_if.start_valid || comb_if.start_ready) begin
-        if (next_job < JOBS && !entry_busy[next_entry] && chance(30)) begin
+        automatic int free_entries[$];
+        automatic bit allowed = next_job < JOBS;
+        for (int e = 0; e < COMB_ENTRIES; e++) begin
+          if (!entry_busy[e]) begin
+            free_entries.push_back(e);
+          end
+        end
+        if (next_job == RATE_JOB) begin
+          allowed = jobs_ended == RATE_JOB;
+        end else if (next_job == LONG_JOB) begin
+          allowed = job_ended[RATE_JOB];
+        end
+        if (allowed && free_entries.size() != 0 && (next_job == SHORT_JOB || chance(30))) begin
           automatic int job = next_job;
-          entry_job[next_entry]  = job;
+          next_entry = free_entries[$urandom_range(free_entries.size()-1)];
+          entry_job[next_entry] = job;
           entry_busy[next_entry] = 1'b1;
           stop_delay[next_entry] = job_stop_at[job];
           comb_if.start_valid <= 1'b1;
@@ -383,11 +399,20 @@ module tb_comb;
       rate_ports_whole = 1;
     end
     for (int job = 0; job < JOBS; job++) begin
-      job_parts[job] = job == RATE_JOB ? RATE_PARTS : $urandom_range(9, 2);
-      job_qtok[job] = job == RATE_JOB ? 4 : $urandom_range(4, 1);
+      job_parts[job] = $urandom_range(9, 2);
+      job_qtok[job] = $urandom_range(4, 1);
+      job_stop_at[job] = (job % 7 == 3) ? $urandom_range(400, 5) : -1;
+      if (job == RATE_JOB || job == LONG_JOB) begin
+        job_parts[job] = job == RATE_JOB ? RATE_PARTS : LONG_PARTS;
+        job_qtok[job] = 4;
+        job_stop_at[job] = -1;
+      end else if (job == SHORT_JOB) begin
+        job_parts[job] = 2;
+        job_qtok[job] = 1;
+        job_stop_at[job] = -1;
+      end
       job_scratch[job] = REGION_BASE + longint'(job) * REGION_SIZE + 64 * $urandom_range(63);
       job_out[job] = 64'h9_0000_0000 + longint'(job) * 64'h1_0000;
-      job_stop_at[job] = (job % 7 == 3) ? $urandom_range(400, 5) : -1;
       job_error_addr[job] = 0;
       job_rows_seen[job] = 0;
       job_ended[job] = 1'b0;
@@ -415,6 +440,20 @@ module tb_comb;
         rate_ports_whole ? "whole-burst" : "interleaved", RATE_PARTS, 32,
         job_ended_at[RATE_JOB] - job_started_at[RATE_JOB],
         real'(17 * RATE_PARTS * 32 + 32) / real'(job_ended_at[RATE_JOB] - job_started_at[RATE_JOB]));
+
+    // the short job is combined beside the long one and ends long before it
+    check(job_started_at[SHORT_JOB] < job_ended_at[LONG_JOB],
+          "short job started beside the long one");
+    check(job_ended_at[SHORT_JOB] < job_ended_at[LONG_JOB], "short job ended before the long one");
+    check(
+        4 * (job_ended_at[SHORT_JOB] - job_started_at[SHORT_JOB]) <
+              job_ended_at[LONG_JOB] - job_started_at[LONG_JOB],
+        "short job combined in less than a quarter of the long job's time");
+    $display(
+        "tb_comb: long job of %0d partitions and %0d rows: %0d cycles, short job of 2 partitions and 8 rows started %0d cycles later: %0d cycles",
+        LONG_PARTS, 32, job_ended_at[LONG_JOB] - job_started_at[LONG_JOB],
+        job_started_at[SHORT_JOB] - job_started_at[LONG_JOB],
+        job_ended_at[SHORT_JOB] - job_started_at[SHORT_JOB]);
     $display("tb_comb: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_comb: FAILED");

@@ -757,7 +757,7 @@ module tb_wb;
     check(add_done == ADDS, "every fp64 add checked");
     check(aw_q.size() == 0 && open_q.size() == 0 && reads_open() == 0, "memory models drained");
     check(
-        dut.u_comb.u_read.state == dut.u_comb.u_read.RD_IDLE && !dut.u_comb.present_full &&
+        dut.u_comb.u_read.held == '0 && !dut.u_comb.present_full &&
               !dut.u_conv.busy && dut.occupancy == '0,
         "unit idle at the end");
     passed += int'(wb_checks_passed());
