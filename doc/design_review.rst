@@ -491,3 +491,78 @@ found.
      - A discarded block stops reading its slots when it is popped, like a block
        whose last token is sent, and this is stated in the chapter.
      - ``slot_reuse_faults``
+   * - DR43
+     - Metadata hub with answers held in response regions. The per-requester
+       limits on held regions add up to more than the 32 regions of the four
+       ports, and the chapter shows only that one requester that stops taking
+       answers leaves regions for the others. With the query loader and the job
+       queue both holding their answers while job B waits on job A's reservation
+       (n = 4, job table full), whether A's source read still gets a region rests
+       on the other requesters' behaviour, which the ordering model does not
+       contain.
+     - medium
+     - Open. No hang was shown and the case below passes, but the bound is not
+       proved. The rule that only the job queue and the query loader may stop
+       taking answers is not yet written or asserted, and the ordering model has
+       no regions.
+     - ``hub_reservation_wait_full_table`` (passes); listed in the README's known
+       issues
+   * - DR44
+     - A port whose 8 regions all hold unread answers takes no hub burst, and the
+       combiner may then use 3 of its 4 metadata bursts. The rule of
+       :doc:`interface` that one metadata burst per port remains for the other
+       readers cannot be checked for a hub read that waits for a region.
+     - medium
+     - Open. Pieces go to the first port at or after the requester's pointer that
+       has a slot and a region, as the chapter states. A choice by most free
+       regions and per-port caps for the readers that may stall are not built.
+     - ``hub_slow_readers_beside_combine`` (passes, every port carries metadata
+       reads at least every 377 cycles); listed in the README's known issues
+   * - DR45
+     - Hub details that a verifier needs: the response-queue room counting the
+       beat in the buffer read, the clearing of a reused region's error flag, the
+       end of a killed query loader's answers, a marked job's pieces waiting for
+       a slot, the error address of the second piece of a read cut at 4 KB, the
+       arbitration between requesters.
+     - low
+     - The chapter states the room rule, the round robin with its bound of five
+       issues, and that a killed job's held requests are answered with error
+       beats without memory. The error-flag clearing and the 4 KB error address
+       rest on the tests below.
+     - ``hub_scale_pair_errors_reused``, ``hub_abort_query_error_next_sequence``,
+       ``hub_split_4k_error_address``
+   * - DR46
+     - Hub figures: the n = 4 runs and the whole-burst decode batch were first
+       reported from before the change, and the bound of four append slots was
+       worked with 128 tokens per job where the rate counts 127 (0.747 tokens per
+       cycle at 680 cycles, not 0.753). The block queue needs 28 entries, not one
+       per reorder slot.
+     - low
+     - The Performance section and the README carry the reruns of the branch.
+       The append-slot bound and the block-queue count are not yet restated.
+     - ``perf_short_jobs_n1``, ``perf_short_jobs_n4`` (``make perf``)
+   * - DR47
+     - Combines served in turns of whole rows. Four jobs of 120 partitions and
+       n = 4 fill the combine queue and advance together, so the first ends near
+       170,000 cycles instead of 43,500, no entry frees for that time, and a short
+       split job behind them, with later records of five sequences, waits about
+       127,000 cycles longer than with one combine at a time.
+     - medium
+     - Open. A fix is to give turns only to the oldest long entry and to every
+       shorter one, or to keep a long job from taking the last free entry while
+       another long entry is held.
+     - No test yet; listed in the README's known issues
+   * - DR48
+     - Combine turns, document gaps: when an aborted entry is closed (at its turn
+       or at once), when its regions are freed against its place in the read
+       order, exactly one end marker for an entry stopped in the cycle of its last
+       read or at a row start, the metadata limits of the specification for
+       several combines together, the bound in cycles of a turn, the reset of the
+       new state, the clearing of an entry's error flag, output bursts per row,
+       and retirements of combines in any order.
+     - low
+     - Open. The combine, abort, reset and ordering tests of the CI list pass on
+       the change, but these rules are not yet written into the chapter or
+       asserted one by one.
+     - ``combine_abort_middle``, ``combine_reset_middle``, ``hazard_long_combine_two``,
+       ``random_mix_split``

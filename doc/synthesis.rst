@@ -142,8 +142,8 @@ has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macro
 and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
 write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
 the largest units, and neither depends much on the row count. The worst path has
-+0.20 ns of slack and is the path of the combiner's region buffer that fails in
-``make synth-wb`` (see Failing builds). Paths into the boxes have at least +1.77 ns
++0.20 ns of slack and is the path of the combiner's region buffer that failed in
+``make synth-wb`` before its fix (see Write-back closure). Paths into the boxes have at least +1.77 ns
 and paths out of them at least +2.30 ns. This build and the rows that it boxes were
 run on the RTL of commit 4247796.
 
@@ -224,19 +224,21 @@ loader, softmax, write-back, fetch, front, scheduler, walker, append path and wr
 tracker) add up to 31,206,998 cells, 3,562,606 um\ :sup:`2` and 195 macros. Only the
 top-level write arbiter (2,198 cells in the 2-row top) is left out of that sum.
 
-Failing builds
---------------
+Write-back closure
+------------------
 
-``make synth-wb`` fails on negative slack. Its worst path has -1.12 ns, and 259
-endpoints fail with a total of -237.9 ns, 247 of them in the region buffer of the
+The first synthesis of the rebuilt combiner failed with -1.12 ns, and 259
+endpoints failed with a total of -237.9 ns, 247 of them in the region buffer of the
 combiner (``u_comb.u_buf``) and 12 in its read engine (``u_comb.u_read``). The path
-starts at a second register of ``order_rd[1]`` in the netlist (with the same D
-input), reads the head of the request order, selects that burst's beat count in ``received`` by its port and region,
-compares it with the read index, and ends at the beat counts of port 3, which the
-end of a burst clears. Before placement the gate that drives bit 0 of the head's
-region has a fan-out of 67 and no buffer, and it takes 2.06 ns, with 0.88 ns in the
-gate after it. In the 2-row top the mapper drove the same net with a stronger gate
-(1.05 ns), and the same path has +0.20 ns.
+read the head of the request order, selected that burst's beat count in ``received``
+by its port and region, compared it with the read index, and ended at the beat counts
+that the end of a burst clears, with a fan-out of 67 on the head's region bit. The
+combiner now holds its head burst in registers and releases the burst's region a
+cycle later. ``make synth-wb`` on that RTL has 927,776 cells, 132,987.7
+um\ :sup:`2` and 67 macros, and meets 3.0 ns with +0.96 ns. Its worst path runs
+within the region buffer, from ``read_index[1]`` to ``read_index[4]``. That run was
+made before the combine entries were served in turns and before the converter
+flushed values below 2\ :sup:`-1022` to +0, and neither change has been synthesized.
 
 Netlist checks
 --------------

@@ -97,7 +97,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
 | a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines, before the metadata hub change | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| decode batch beside a job of 120 partitions and 32 rows that combines, before the metadata hub change and the combine turns | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -139,9 +139,9 @@ pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV 
 score arrays and the top are built with their rows as black boxes that carry a
 timing model of the row's own build, so paths into and out of the rows are timed,
 and their full-size counts add the row build once per row (`doc/synthesis.rst`).
-Every build below except the flat top is one target of `make synth`. The write-back
-unit has paths with negative slack (see Known issues), and no other unit build has
-one. The top has not been synthesized at 32 rows (see Known issues).
+Every build below except the flat top is one target of `make synth`. No unit build has
+a path with negative slack. The write-back row predates the last changes to that unit,
+and the top has not been synthesized at 32 rows (see Known issues).
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
@@ -151,7 +151,7 @@ one. The top has not been synthesized at 32 rows (see Known issues).
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
-| write-back `bza_wb`, 32 rows | 929,341 | 133,008 | 67 | -1.12 ns | `make synth-wb` |
+| write-back `bza_wb`, 32 rows, before the combine turns and the converter's flush below 2^-1022 | 927,776 | 132,988 | 67 | +0.96 ns | `make synth-wb` |
 | fetch `bza_fetch` | 160,897 | 57,411 | 128 | +0.74 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
@@ -300,7 +300,10 @@ before.
   check: only 5 batch jobs complete during the combine, with a gap of 38,494 cycles
   against the test's limit of 20,000. The likely cause, not traced, is that batch
   jobs over 4,096 tokens are split and their own combines queue behind the long
-  one. `combine_beside_decode_short`, whose jobs are not split, passes.
+  one. `combine_beside_decode_short`, whose jobs are not split, passes. The combine
+  entries are now served in turns of whole rows to remove that wait, but
+  `combine_beside_decode` has not been measured on that change: its one run was
+  stopped at 1,800 s on the loaded machine.
 - Sustained read rate misses both targets. The decode batch reaches 0.773 tokens per
   cycle against 0.90 (0.849 with whole-burst returns). Most idle R-channel cycles then
   have all 8 reorder slots of their port taken, by bursts in their memory latency or
@@ -321,13 +324,22 @@ before.
   counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
   from reset to the first write and at times later while responses are still in their
   latency, but never while `bvalid` is high.
-- The write-back unit misses timing before placement (`make synth-wb`): worst slack
-  -1.12 ns at 3.0 ns, total -237.9 ns over 259 endpoints, 247 of them in the
-  combiner's region buffer (`u_comb.u_buf`, from the copy of the read order `order_rd`
-  to the received-beat flags `received`) and 12 in its read engine. The combiner was
-  rebuilt as a background engine after the previous synthesis of the unit, and its
-  buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
-  rebuilt combiner.
+- The write-back unit's synthesis figure (`make synth-wb`, +0.96 ns) is of the
+  combiner with its head burst held in registers, which closed the earlier miss of
+  -1.12 ns in the region buffer (`u_comb.u_buf`). The later changes to the unit, the
+  combine entries served in turns and the converter's flush of values below 2^-1022,
+  have not been synthesized, and `make synth` has not been rerun on the fetch unit
+  beyond the metadata hub change's own run (`doc/synthesis.rst`).
+- The combine entries are served in turns of whole rows, so that a short combine runs
+  beside a long one. With four long combines in the queue they all advance together,
+  and the first of them ends near 170,000 cycles instead of 43,500, with no entry free
+  meanwhile for a short split job (`doc/design_review.rst`, DR47). That case has no
+  test yet. The rules of DR48 (abort at a turn boundary, one end marker per entry,
+  limits for several combines together) are not yet written into the chapter.
+- Two findings on the metadata hub's response regions are open: no proof that a
+  requester's read always gets a region when two requesters hold their answers
+  (DR43), and no per-port guarantee of a metadata burst for the other readers while a
+  port's regions are held (DR44). The tests written for them pass.
 - A tail scale-pair read of the append path (requester 5 of the metadata hub) that the
   write tracker holds is issued even after an older failed append of the sequence has
   marked its job, because the hub exempts that requester from every kill. The read
