@@ -142,8 +142,8 @@ has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macro
 and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
 write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
 the largest units, and neither depends much on the row count. The worst path has
-+0.20 ns of slack and is the path of the combiner's region buffer that fails in
-``make synth-wb`` (see Failing builds). Paths into the boxes have at least +1.77 ns
++0.20 ns of slack and is the path of the combiner's region buffer that failed in
+``make synth-wb`` before its fix (see Write-back closure). Paths into the boxes have at least +1.77 ns
 and paths out of them at least +2.30 ns. This build and the rows that it boxes were
 run on the RTL of commit 4247796.
 
@@ -161,24 +161,84 @@ mapped 140 modules with ABC (the last the write-back unit) when it was stopped. 
 timing report is not run by ``make netlist-synth``, because it needs more than the
 9 GB that a build may take here.
 
+At 32 rows the boxed top has not been synthesized to the end.
+``make synth-top-boxed SYNTH_ROWS=32`` was run on the RTL of commit 4247796, with the
+row builds of the table above, on six cores of a shared machine with a load average
+of 10 to 22. A watch on the resident memory of its process tree stopped the run when
+it passed 9 GB. Yosys holds the whole design as
+single-bit gates from technology mapping on, while ABC maps one module after another
+in a child process, so the peak of the synthesis step is that of Yosys plus the
+largest ABC run. The first attempt was stopped for that reason, 81 minutes after its
+start, while ABC mapped the bypass buffer of the append path (``bza_append_bypass``),
+the third of 208 modules.
+
+The retry reused the elaborated design of the first attempt and split the flow's
+synthesis script at ABC. The script up to ABC ran in one Yosys process, which wrote
+the design as RTLIL, and each module was then mapped in a Yosys process of its own,
+with the flow's ABC script, libraries and constraints. ABC maps each module of a
+hierarchical build on its own in the flow as well, so the split does not change the
+mapping. The rest of the flow's script was to run on the merged modules. The largest
+modules are the five multipliers of the softmax (``bza_mul_add`` in ``u_exp2`` and
+``u_vscale``), each 32 lanes wide. One ABC run of such a multiplier took 16 minutes
+and 3.25 GB, and three of them mapped at once passed the limit after 13 minutes, so
+the modules over 20 MB of RTLIL were then mapped one at a time. The retry was stopped
+3 hours 15 minutes after the start of the first attempt. The ten modules left were
+the largest, among them two of the multipliers, the softmax rows and sum, the write
+tracker and the bypass buffer. The split was run by hand and is not a make target.
+
+.. list-table:: Synthesis of the boxed top at 32 rows
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Stage
+     - First attempt
+     - Retry
+   * - elaboration (slang front end)
+     - 31 minutes, 29 of them in ``read_slang``, peak 0.67 GB
+     - reused from the first attempt
+   * - coarse synthesis, hierarchy kept
+     - 15 minutes, peak 1.0 GB
+     - 15 minutes
+   * - fine synthesis, flip-flop mapping
+     - 31 minutes, Yosys at 7.3 GB from the technology mapping on
+     - 34 minutes and 1 minute to write the RTLIL (1.16 GB for 208 modules), peak
+       7.3 GB
+   * - ABC, per module
+     - stopped after 4 minutes in the third module, at 10.3 GB
+     - 198 of 208 modules mapped in 44 minutes (after 13 minutes of the first try at
+       three multipliers at once), peak 5.0 GB, when the retry was stopped
+   * - merge, netlist and database
+     - not reached
+     - not reached
+   * - timing report
+     - not reached
+     - not reached
+
+The cells, area, macros and worst slack of the 32-row top are therefore not known.
+The timing report of the boxed top at 2 rows took 7.2 GB. The 32-row top has more
+cells outside its boxes, because the softmax grows from 92,251 cells at 2 rows to
+1,399,400 at 32, so its report may also need more than the limit.
+
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
 tracker) add up to 31,206,998 cells, 3,562,606 um\ :sup:`2` and 195 macros. Only the
 top-level write arbiter (2,198 cells in the 2-row top) is left out of that sum.
 
-Failing builds
---------------
+Write-back closure
+------------------
 
-``make synth-wb`` fails on negative slack. Its worst path has -1.12 ns, and 259
-endpoints fail with a total of -237.9 ns, 247 of them in the region buffer of the
+The first synthesis of the rebuilt combiner failed with -1.12 ns, and 259
+endpoints failed with a total of -237.9 ns, 247 of them in the region buffer of the
 combiner (``u_comb.u_buf``) and 12 in its read engine (``u_comb.u_read``). The path
-starts at a second register of ``order_rd[1]`` in the netlist (with the same D
-input), reads the head of the request order, selects that burst's beat count in ``received`` by its port and region,
-compares it with the read index, and ends at the beat counts of port 3, which the
-end of a burst clears. Before placement the gate that drives bit 0 of the head's
-region has a fan-out of 67 and no buffer, and it takes 2.06 ns, with 0.88 ns in the
-gate after it. In the 2-row top the mapper drove the same net with a stronger gate
-(1.05 ns), and the same path has +0.20 ns.
+read the head of the request order, selected that burst's beat count in ``received``
+by its port and region, compared it with the read index, and ended at the beat counts
+that the end of a burst clears, with a fan-out of 67 on the head's region bit. The
+combiner now holds its head burst in registers and releases the burst's region a
+cycle later. ``make synth-wb`` on that RTL has 927,776 cells, 132,987.7
+um\ :sup:`2` and 67 macros, and meets 3.0 ns with +0.96 ns. Its worst path runs
+within the region buffer, from ``read_index[1]`` to ``read_index[4]``. That run was
+made before the combine entries were served in turns and before the converter
+flushed values below 2\ :sup:`-1022` to +0, and neither change has been synthesized.
 
 Netlist checks
 --------------
@@ -325,6 +385,11 @@ routed netlist.
      - 5
      - pass
      - ``make pnr-xreset-sched-grant``
+   * - append source read ``bza_append_read``
+     - 2,488
+     - 7
+     - pass
+     - ``make pnr-xreset-append-read``
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
@@ -811,11 +876,21 @@ Results
      - +0.052 (0.000)
      - 0
      - 0
+   * - ``make pnr-append-read``
+     - 18,638
+     - 2099.9
+     - 0
+     - +0.161 (0.000)
+     - +0.074 (0.000)
+     - +1.057 (0.000)
+     - +0.046 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
 build in the table passed. The largest peak memory of a step was 5.5 GB, in the
-detailed routing of ``pnr-append-write``.
+detailed routing of ``pnr-append-write`` and of ``pnr-append-read``.
 
 The first seven builds of the table were run one by one with ``make pnr-<build>``, two
 at a time with three threads each, on a shared 8-core machine whose load average was
@@ -829,12 +904,25 @@ of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 4
 minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in the
 detailed routing of ``pnr-front-desc``. The layout of ``pnr-softmax-scale`` was run in
 a third session, in the same way, after a check that every build still elaborates on
-its RTL. Of the 35 builds in ``PNR_BUILDS``, the 18 in the table were run to the end.
-``pnr-append-read`` and ``pnr-append-rsv`` were in layout when these figures were
-taken. ``pnr-tracker``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
-``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-wb-ser``, ``pnr-walk-prefetch``,
-``pnr-sched-track``, ``pnr-wb-wrq``, ``pnr-walk-out``, ``pnr-sched-queue``,
-``pnr-wb-wr``, ``pnr-wb-comb-read`` and ``pnr-wb-ready`` had not been started.
-``pnr-walk-xlate`` and ``pnr-sched-issue`` were routed on the earlier RTL of their
-units. ``make pnr`` has therefore not been run as a whole, and the write tracker, the
+its RTL.
+
+``pnr-append-read`` was run in a later session on its own with three threads, at a
+load average of 11 to 21 on eight cores. It took 106 minutes, 79 of them in detailed
+routing, at a peak of 5.5 GB in that step. Its worst setup path at the slow corner
+(+0.161 ns) has no register on it. It enters at ``table_slot``, selects that job's
+block-table pointer, adds the offset of the entry and leaves at
+``source_rd.req_addr``, so both port delays of 0.6 ns fall on it. The worst path
+between registers, from ``check_data`` to ``max_group``, has +0.167 ns.
+``pnr-append-rsv`` was started next in the same way and was stopped after 88
+minutes, in the first pass of detailed routing. That pass had worked through 90% of
+the design with 3,896 violations open, and the router used 6.8 GB, more than any
+finished build. The build has no result.
+
+Of the 35 builds in ``PNR_BUILDS``, the 19 in the table were run to the end.
+``pnr-tracker``, ``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-sched-queue``,
+``pnr-sched-track``, ``pnr-walk-prefetch``, ``pnr-walk-out``, ``pnr-wb-ser``,
+``pnr-wb-wrq``, ``pnr-wb-wr``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
+``pnr-wb-comb-read`` and ``pnr-wb-ready`` have not been run. ``pnr-walk-xlate`` and
+``pnr-sched-issue`` were routed on the earlier RTL of their units and have not been
+rerun. ``make pnr`` has therefore not been run as a whole, and the write tracker, the
 write-back unit and the score dot-product tree have no routed build yet.

@@ -192,6 +192,15 @@ These top-level tests of the CI list check rules that cross units.
      - a younger append whose writes wait at a stalled write channel when an older
        append of its sequence fails on a write: DEPENDENCY, not committed, nothing
        of it written
+   * - ``append_query_error_early``, ``append_query_error_late``
+     - an append job (n = 3 on the ROWS=32 harness, 1 on ROWS=8) with a read error
+       on one Q line, followed by a younger append and a reader of its sequence.
+       The error beat arrives before the job's table line and source, whose reads
+       are delayed by 3,000 cycles, or after the append's first write, when the Q
+       read is delayed instead. Early, the append must fail with the job, write
+       nothing and set SEQ_FAILED, the younger jobs end with DEPENDENCY, and after
+       ``SEQ_CLEAR`` the positions are appended again and read. Late, the append
+       must commit with every line written and the younger jobs end OK
 
 Translation ahead of the fetch slot
 -----------------------------------
@@ -299,15 +308,20 @@ cycles of its combine. The others pass.
 
 The combiner also has a testbench of its own (``dv/unit/comb``), because its read
 order, region reuse and merge arithmetic are reached only slowly from the top level.
-It starts 24 jobs on the four entries of ``bza_comb_if``, 23 of 2 to 9 partitions and
-one of 120 partitions of 32 rows. Four port models answer with a latency of 50 to
+It starts 26 jobs on the four entries of ``bza_comb_if``, each on a free entry drawn at
+random. The first 23 have 2 to 9 partitions and run up to four at a time. A job of 120
+partitions of 32 rows then runs alone, and after it a job of 60 partitions of 32 rows
+runs with a job of 2 partitions of 8 rows started in the next cycle. The short job must
+end before the long one, in less than a quarter of its time. Four port models answer
+with a latency of 50 to
 167 cycles, take an address in 80% of cycles and return a beat in 90%, with the beats
 of different IDs interleaved (``+whole`` returns whole bursts). The records hold
 empty rows, partials more than 700 below M* and subnormal words. Three jobs are
 stopped at random cycles and two get a read error, one of them on the last beat of
 the last row. Every quarter of the other jobs is compared bit for bit with FP64 sums
 that the testbench computes in ``real`` arithmetic, and every entry must present all
-its rows and end once. The testbench prints the read rate of the 120-partition job.
+its rows and end once. The testbench prints the read rate of the 120-partition job
+and the combine times of the long and short pair.
 The fetch testbench drives the combiner's address path on every port beside the
 hub's requesters in its random traffic scenario and checks the data of every
 combiner beat. In its slow-readers scenario the job queue and the query loader stop
@@ -528,6 +542,10 @@ that it allows, as follows.
    * - an abort of an append with younger jobs in its chain
      - DEPENDENCY for every younger job when the aborted append is not
        committed, and for none of them when it is
+   * - a job fault on the last job of a chain, when that job appends
+     - the append committed with every line written, or failed with the job:
+       not committed, no append write and no saturation, and DEPENDENCY for
+       every younger job of the sequence
    * - the abort counter
      - at least the ABORTED records and at most the ``ABORT`` writes
 

@@ -74,9 +74,9 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list, both builds | 136 of 137 pass, with the metadata hub change and the round-robin assertion of its checker; `append_overlap_five_jobs` fails as a known issue | all | `make test` |
+| top-level tests, CI list, both builds | 140 of 141 pass on the present RTL and tests, `append_overlap_five_jobs` failing as a known issue | all | `make test` |
 | unit testbenches | 11 of 11 pass. `tb_fetch`, `tb_walker` and `tb_comb` were rerun on the RTL with the metadata hub change, the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90). The other 8 contain no fetch RTL and were not rerun | all | `make unit` |
-| soak, `dv/tests/cases/soak.list` (80 lines) | 66 lines decided: all 40 ROWS=8 lines and 25 ROWS=32 lines pass, seed 16 on ROWS=32 fails (see Known issues); ROWS=32 seeds 23 and 28 to 40 not decided | all | `make soak` (part of its list) |
+| soak, `dv/tests/cases/soak.list` (80 lines), RTL of commit 4247796 | 80 lines run, 80 pass, none fail, none undecided; seed 16 on ROWS=32 passed without the one-hour limit (see below) | all | `make soak`, in three runs (below) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached, rerun on the RTL with the metadata hub change | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
@@ -97,7 +97,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
 | a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines, before the metadata hub change | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| decode batch beside a job of 120 partitions and 32 rows that combines, before the metadata hub change and the combine turns | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -114,15 +114,34 @@ of 0.67 tokens per cycle under the memory model, below the 0.75 target.
 The rates count the KV tokens read from memory. Each perf test prints the read-port
 account of `doc/microarchitecture.rst` (Performance).
 
+The soak figures come from three runs on the same RTL (commit 4247796, before the fix of
+drained values below 2^-1022 in the write-back converter). A `make soak` run decided 66 lines, and of those only
+seed 16 on ROWS=32 failed. ROWS=32 seeds 23 and 28 to 40 were then run on their own
+list, two at a time under the one-hour limit of `make soak`, and all 14 passed in 24
+to 3,147 s at a load average of 10 to 24. Both runs used the harness from before the
+scoreboard took either outcome of an append whose job fails, and only seed 16 has
+been rerun on the present one. In seed 16 on ROWS=32, job 27 (sequence 19, length
+23, n = 3) had its Q read issued in cycle 914,228 and took the planted error in cycle
+914,349. Its source was never read and none of its append writes was issued. No port
+event of the job shows a reservation before the error, because the table line of its
+appended positions was also read by older jobs of the sequence, which were pending
+until cycle 991,248. Its record (READ_ERROR, not committed, no saturation) is
+therefore that of an append that failed with its job before reserving, which
+`doc/interface.rst` (Appends) allows. The scoreboard now accepts that outcome and
+checks it (`dv/tb/README.rst`), and seed 16 passes on both builds, ROWS=8 in 279 s
+and ROWS=32 in 4,533 s, run without the limit at a load average of 12 to 20.
+`append_query_error_early` and `append_query_error_late` place such an error before
+the append's table line returns and after its first write, and pass on both builds.
+
 Synthesis uses the stock OpenROAD flow for ASAP7 (Yosys with slang, RVT cells)
 and times each netlist before placement at the slow corner, 3.0 ns clock, on data
 pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV and
 score arrays and the top are built with their rows as black boxes that carry a
 timing model of the row's own build, so paths into and out of the rows are timed,
 and their full-size counts add the row build once per row (`doc/synthesis.rst`).
-Every build below except the flat top is one target of `make synth`. The write-back
-unit has paths with negative slack (see Known issues), and no other unit build has
-one. The top has not been synthesized at 32 rows (see Known issues).
+Every build below except the flat top is one target of `make synth`. No unit build has
+a path with negative slack. The write-back row predates the last changes to that unit,
+and the top has not been synthesized at 32 rows (see Known issues).
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
@@ -132,7 +151,7 @@ one. The top has not been synthesized at 32 rows (see Known issues).
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
-| write-back `bza_wb`, 32 rows | 929,341 | 133,008 | 67 | -1.12 ns | `make synth-wb` |
+| write-back `bza_wb`, 32 rows, before the combine turns and the converter's flush below 2^-1022 | 927,776 | 132,988 | 67 | +0.96 ns | `make synth-wb` |
 | fetch `bza_fetch` | 160,897 | 57,411 | 128 | +0.74 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
@@ -175,6 +194,7 @@ those of the builds that drive the top's ports must also be low in reset
 | softmax scale multiplier `bza_mul_add`, 32 x 24 bits, one lane of 32 | 7,796 | 874 | 0 | +1.249 ns | +0.033 ns | +1.869 ns | +0.039 ns | no control output | `make pnr-softmax-scale` |
 | append writer `bza_append_write` | 10,414 | 1,043 | 0 | +0.722 ns | +0.093 ns | +1.290 ns | +0.053 ns | pass, 7 outputs | `make pnr-append-write` |
 | scheduler grant queue `bza_sched_grant` | 15,466 | 2,181 | 0 | +1.339 ns | +0.068 ns | +1.672 ns | +0.052 ns | pass, 5 outputs | `make pnr-sched-grant` |
+| append source read `bza_append_read` | 18,638 | 2,100 | 0 | +0.161 ns | +0.074 ns | +1.057 ns | +0.046 ns | pass, 7 outputs | `make pnr-append-read` |
 
 ## Layout
 
@@ -271,24 +291,19 @@ before.
 
 ## Known issues
 
-- `soak_random` seed 16 on the ROWS=32 build fails. It no longer stalls: the run
-  completes all 28 jobs in 991,315 cycles, and a repeat gives the same log. Job 27
-  (sequence 19, n = 3, append set, with a read error planted on one Q line) ends
-  with READ_ERROR as the model does, but reports append-committed 0 where the model
-  expects 1, and none of its append lines was written. The reference model always
-  runs a job's append before its Q read, while `doc/interface.rst` (Appends) lets a
-  job that fails before its append has reserved its tracker entries fail the append
-  too, so the test most likely takes an outcome that depends on timing from the
-  model. Whether the block's Q error came before the reservation was not checked.
-  The same seed passes on the ROWS=8 build. In the `make soak` run this line reached
-  the one-hour wall-clock limit at a load average above 20, and the result above is
-  from reruns without the limit. ROWS=32 seeds 23 and 28 to 40 were not decided.
+- `soak_random` seed 16 on the ROWS=32 build took 4,533 s and 4,907 s in its two
+  latest runs on the loaded machine, over the one-hour limit of `make soak`, so a
+  `make soak` on a loaded machine reports it killed and leaves it undecided. Both
+  runs passed without the limit.
 - `combine_beside_decode` (`make perf`) meets its rate target (the batch at 0.704
   tokens per cycle beside the combine against 0.774 alone) but fails its progress
   check: only 5 batch jobs complete during the combine, with a gap of 38,494 cycles
   against the test's limit of 20,000. The likely cause, not traced, is that batch
   jobs over 4,096 tokens are split and their own combines queue behind the long
-  one. `combine_beside_decode_short`, whose jobs are not split, passes.
+  one. `combine_beside_decode_short`, whose jobs are not split, passes. The combine
+  entries are now served in turns of whole rows to remove that wait, but
+  `combine_beside_decode` has not been measured on that change: its one run was
+  stopped at 1,800 s on the loaded machine.
 - Sustained read rate misses both targets. The decode batch reaches 0.773 tokens per
   cycle against 0.90 (0.849 with whole-burst returns). Most idle R-channel cycles then
   have all 8 reorder slots of their port taken, by bursts in their memory latency or
@@ -309,13 +324,22 @@ before.
   counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
   from reset to the first write and at times later while responses are still in their
   latency, but never while `bvalid` is high.
-- The write-back unit misses timing before placement (`make synth-wb`): worst slack
-  -1.12 ns at 3.0 ns, total -237.9 ns over 259 endpoints, 247 of them in the
-  combiner's region buffer (`u_comb.u_buf`, from the copy of the read order `order_rd`
-  to the received-beat flags `received`) and 12 in its read engine. The combiner was
-  rebuilt as a background engine after the previous synthesis of the unit, and its
-  buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
-  rebuilt combiner.
+- The write-back unit's synthesis figure (`make synth-wb`, +0.96 ns) is of the
+  combiner with its head burst held in registers, which closed the earlier miss of
+  -1.12 ns in the region buffer (`u_comb.u_buf`). The later changes to the unit, the
+  combine entries served in turns and the converter's flush of values below 2^-1022,
+  have not been synthesized, and `make synth` has not been rerun on the fetch unit
+  beyond the metadata hub change's own run (`doc/synthesis.rst`).
+- The combine entries are served in turns of whole rows, so that a short combine runs
+  beside a long one. With four long combines in the queue they all advance together,
+  and the first of them ends near 170,000 cycles instead of 43,500, with no entry free
+  meanwhile for a short split job (`doc/design_review.rst`, DR47). That case has no
+  test yet. The rules of DR48 (abort at a turn boundary, one end marker per entry,
+  limits for several combines together) are not yet written into the chapter.
+- Two findings on the metadata hub's response regions are open: no proof that a
+  requester's read always gets a region when two requesters hold their answers
+  (DR43), and no per-port guarantee of a metadata burst for the other readers while a
+  port's regions are held (DR44). The tests written for them pass.
 - A tail scale-pair read of the append path (requester 5 of the metadata hub) that the
   write tracker holds is issued even after an older failed append of the sequence has
   marked its job, because the hub exempts that requester from every kill. The read
@@ -329,11 +353,11 @@ before.
   reservation then take longer than the first job needs to reach its first output
   write. `append_slots_recycled` shows four jobs overlapping with every slot freed
   before its job ends.
-- Layout (`make pnr`) has routed 18 of its 35 builds, all passing, and `make pnr` has
-  not run as a whole. `append-read` and `append-rsv` were in layout when these figures
-  were taken. `tracker`, `fetch-issue`, `fetch-merge`, `softmax-exp2`, `score-tree`,
-  `wb-ser`, `walk-prefetch`, `sched-track`, `wb-wrq`, `walk-out`, `sched-queue`,
-  `wb-wr`, `wb-comb-read` and `wb-ready` had not been started. `walk-xlate` and
+- Layout (`make pnr`) has routed 19 of its 35 builds, all passing, and `make pnr` has
+  not run as a whole. `append-rsv` was stopped unfinished in detailed routing.
+  `tracker`, `softmax-exp2`, `score-tree`, `sched-queue`, `sched-track`,
+  `walk-prefetch`, `walk-out`, `wb-ser`, `wb-wrq`, `wb-wr`, `fetch-issue`,
+  `fetch-merge`, `wb-comb-read` and `wb-ready` have not been run. `walk-xlate` and
   `sched-issue` were routed on the earlier RTL of their units. Several builds stand
   for a unit at reduced parameters: the write tracker at 4 entries of 16, one lane or
   one row of the softmax, PV and score datapaths, and one of the read ports, reorder
@@ -347,7 +371,7 @@ before.
   (about 8.7 M cells) does not fit this machine's simulators, so `make netlist-test`
   runs `decode_one_token` with only the front and query-loader netlists in place of
   their RTL. The reset check from X in Icarus has passed on the synthesized front,
-  query-loader and write-arbiter netlists, and on the routed netlists of seven layout
+  query-loader and write-arbiter netlists, and on the routed netlists of eight layout
   builds (`make pnr-xreset`). On the flat top it has not run, because the top's
   synthesis was stopped unfinished after more than three hours on the loaded machine.
   The top's control outputs are therefore checked only on the units that drive them:
@@ -356,16 +380,21 @@ before.
   of the query loader, the reorder buffer, the divider, the walker translation and the
   scheduler issue were not kept from their layout run, so the check has not run on
   them.
-- The top has not been synthesized at 32 rows. Its front end would elaborate the PV
-  array at 32 rows, which alone took 41 minutes in `make synth-pv`, and it would map
-  the softmax and write-back whole, because units with interface ports cannot be
-  boxed. The largest top synthesized is at 2 rows, flat (`make synth-top
-  SYNTH_ROWS=2`, 95 minutes at 7.7 GB, and a timing report that needs more than
-  11 GB) and with its rows boxed (`make synth-top-boxed`). The PV and score arrays
-  are timed at 32 rows only through row models, not flat. Both top builds were run
-  before the latest changes to the RTL of their units. Their rerun on the present RTL
-  (`make synth-top-boxed`) was stopped unfinished, and the attempt at 32 rows with
-  the rows boxed was not started. Only setup is checked before placement.
+- The top has not been synthesized at 32 rows. `make synth-top-boxed SYNTH_ROWS=32`,
+  with the PV and score rows boxed, was run under a 9 GB limit on its process tree.
+  Elaboration took 31 minutes at 0.67 GB, and Yosys held 7.3 GB from technology
+  mapping on, so the ABC run of the append path's bypass buffer, the third of 208
+  modules, took the tree to 10.3 GB and the build was stopped after 81 minutes. A retry
+  that mapped each module with ABC in a process of its own reached ABC after 50
+  minutes at 7.3 GB. It had mapped 198 of the 208 modules when it was stopped, 3 hours
+  15 minutes after the first attempt started, and the ten modules left were the
+  largest. No netlist or timing report exists at 32 rows. One ABC run of a 32-lane
+  softmax multiplier took up to 16 minutes and 3.25 GB (`doc/synthesis.rst`, Top level). The largest top
+  synthesized is at 2 rows, with its rows boxed (`make synth-top-boxed`, on the
+  present RTL) and flat (`make synth-top SYNTH_ROWS=2`, 95 minutes at 7.7 GB and a
+  timing report that needs more than 11 GB, on RTL from before the combiner was
+  rewritten). The PV and score arrays are timed at 32 rows only through row models,
+  not flat. Only setup is checked before placement.
 - Progress of the write tracker and the reorder buffer is proved only under an
   assumed bound on their environment: every tracker entry is freed or released, and
   every reorder burst ends and is released, within a bound of at most 1,023 cycles
