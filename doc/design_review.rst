@@ -538,8 +538,10 @@ found.
        cycle at 680 cycles, not 0.753). The block queue needs 28 entries, not one
        per reorder slot.
      - low
-     - The Performance section and the README carry the reruns of the branch.
-       The append-slot bound and the block-queue count are not yet restated.
+     - The Performance section and the README carry the reruns of the branch,
+       including the n = 4 decode batch (0.754), and the append-slot bounds of the
+       hub runs are restated with 127 tokens per job. The block-queue count is not
+       yet restated.
      - ``perf_short_jobs_n1``, ``perf_short_jobs_n4`` (``make perf``)
    * - DR47
      - Combines served in turns of whole rows. Four jobs of 120 partitions and

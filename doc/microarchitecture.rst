@@ -1292,7 +1292,10 @@ Measured rates
 
 The read rate is measured as :doc:`interface` defines it, by the perf tests of
 ``make perf`` (``dv/tests/cases/perf.list``). Every batch and short job of these
-runs reads its source token, writes it and takes it by bypass. Each test was run
+runs reads its source token, writes it and takes it by bypass, so a 128-token job
+reads 127 tokens from memory. The bound that four append slots set on the read rate
+of such jobs is therefore 4 x 127 tokens per slot lifetime, where the append account
+prints it with the context length of 128. Each test was run
 once with its fixed seed, on the design as this chapter describes it unless a
 figure is marked as taken before the hub change. Those figures come from the RTL
 before the hub freed its IDs at the last beat and before the block queue was
@@ -1499,11 +1502,11 @@ state 1.
      - 666.6
      - 823.0
      - 986.3
-   * - bound, 4 x 128 / lifetime
-     - 0.753
-     - 0.768
-     - 0.622
-     - 0.519
+   * - bound, 4 x 127 / lifetime
+     - 0.747
+     - 0.762
+     - 0.617
+     - 0.515
    * - cycles with all 16 metadata IDs busy
      - 9.3%
      - 68.6%
@@ -1536,8 +1539,8 @@ with whole bursts, against 0.703 and 0.662 before the hub change. Their scale-pa
 reads no longer wait behind answers that hold IDs, so state 4 (scale wait) is down
 to 0 and 91 idle cycles. With interleaved returns 70% of the idle cycles wait for
 reorder slots (state 1), and the append slots, which live 680.3 cycles, bound the
-rate at 0.753. With whole bursts the append slots bind. Each lives 666.6 cycles, a
-bound of 0.768, and the scheduler holds a first partition for a free slot in 37.4%
+rate at 0.747. With whole bursts the append slots bind. Each lives 666.6 cycles, a
+bound of 0.762, and the scheduler holds a first partition for a free slot in 37.4%
 of the cycles. The 16 metadata IDs are then all busy in 68.6% of the cycles with
 bursts in flight (14.9 busy on average), so the specification's 4 metadata bursts
 per port now limit the metadata reads of this run, and a scale-pair read waits for a
@@ -1549,7 +1552,7 @@ of the 32 response regions hold answered data on average. The idle cycles are 53
 state 1, 19% in state 5 (credit, 95% of them waiting for a query credit) and 13% in
 state 6. State 4 has 31 idle cycles, where it had 36% of them before. A partition's Q
 beats are all in 393 cycles after its last Q request, and the append slot lives
-823.0 cycles, a bound of 0.622. The whole-burst run and the 64-job run were not
+823.0 cycles, a bound of 0.617. The whole-burst run and the 64-job run were not
 repeated on this design.
 
 The moving-maximum test (``perf_moving_max``, ROWS=8) took 3,514 cycles with the
@@ -2220,7 +2223,7 @@ record of a partition leaves 134 cycles after its grant instead of 248. The IDs 
 now busy with bursts in flight, 14.8 of 16 on average, so the specification's 4
 metadata bursts per port limit the metadata reads in this run, and KV bursts wait
 for a port's 8 outstanding bursts more often (state 2). The append slots bind next.
-Each lives 664 cycles, which bounds the rate at 4 x 128 / 664 = 0.771, and the
+Each lives 664 cycles, which bounds the rate at 4 x 127 / 664 = 0.765, and the
 scheduler holds a first partition for a free append slot in 48.8% of the cycles.
 
 With interleaved returns the scale-wait cycles are gone and 250 of the 256 grants
@@ -2346,11 +2349,11 @@ bounds, has the same depth. The runs below used the same tests, seeds and build.
      - 143.7
      - 13,766.1
      - 13,772.4
-   * - append slot lifetime, cycles, and the bound 4 x 128 / lifetime
-     - 700.4, 0.731
-     - 680.3, 0.753
-     - 664.1, 0.771
-     - 666.6, 0.768
+   * - append slot lifetime, cycles, and the bound 4 x 127 / lifetime
+     - 700.4, 0.725
+     - 680.3, 0.747
+     - 664.1, 0.765
+     - 666.6, 0.762
      - (long jobs)
      - (long jobs)
    * - cycles the scheduler held a partition for an append slot
@@ -2374,9 +2377,9 @@ their rates and cycles are the same.
 
 With interleaved returns the rate rises from 0.710 to 0.732, and the idle cycles now
 wait for reorder slots (state 1), for which the queue used to fill first. The append
-slots live 680 cycles and bound the rate at 0.753, so they are the next limit after
+slots live 680 cycles and bound the rate at 0.747, so they are the next limit after
 the reorder slots. With whole bursts the rate falls from 0.752 to 0.748. That run was
-already held by the append slots (bound 0.771, and the scheduler waited for a slot in
+already held by the append slots (bound 0.765, and the scheduler waited for a slot in
 48.8% of the cycles), and a deeper queue cannot raise it. The decode batch reads at
 the same rate (0.773), and the idle cycles in which its queue was full now wait for
 reorder slots.

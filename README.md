@@ -313,9 +313,10 @@ before.
   0.75 (0.748 with whole-burst returns). Since the metadata hub frees a burst's ID at
   its last beat and the block queue of the KV burst issue holds 32 entries, their
   idle cycles wait mostly for reorder slots, and the four append slots, held 680 and
-  667 cycles on average, bound the rate at 0.753 and 0.768 in the two runs. At n = 4
-  the decode batch reaches 0.754 and the short jobs 0.590, and the Q and metadata
-  reads of a 128-token job leave a ceiling of 0.67 under the memory model. The n = 4
+  667 cycles on average, bound the rate at 0.747 and 0.762 in the two runs (4 x 127
+  tokens read from memory per slot lifetime). At n = 4 the decode batch reaches 0.754
+  and the short jobs 0.590, and the Q and metadata reads of a 128-token job leave a
+  ceiling of 0.67 under the memory model. The n = 4
   runs with whole-burst returns (0.805 for the decode batch, 0.494 for the short jobs)
   were last measured before the metadata hub change. `doc/microarchitecture.rst`
   (Performance) gives the account of each run. The perf tests are in
