@@ -1435,14 +1435,19 @@ row maximum fixed and 3,514 with it moving mid-page, so the move adds no fetch
 bubble.
 
 The decode batch of ``combine_beside_decode`` (ROWS=32, 64 jobs of 1K to 8K tokens,
-partition length 4,096) reads 0.774 tokens per cycle alone and 0.704 beside a job of
-120 partitions and 32 rows that combines, 90.9% of the rate alone. The combine reads
-0.981 beats per cycle from cycle 69,167 to 135,730, and KV is read at 0.617 tokens
-per cycle meanwhile. Only 5 batch jobs complete in that time, and the longest
-stretch without a batch record is 38,494 cycles, so the test fails its limit of
-20,000. Batch jobs over 4,096 tokens are split, and their own combines start after
-the long one in the order of the ready list, which is the likely cause. It has not
-been traced.
+partition length 4,096) reads 0.775 tokens per cycle alone and 0.704 beside a job of
+120 partitions and 32 rows that combines, 90.8% of the rate alone. The combine reads
+0.942 beats per cycle from cycle 69,169 to 138,477, and KV is read at 0.620 tokens
+per cycle meanwhile. Nine batch jobs complete in that time, and the longest stretch
+without a batch record is 13,453 cycles, within the test's limit of 20,000.
+
+Before the combiner served its entries in turns, the same run completed 5 batch jobs
+during the combine, with a stretch of 38,678 cycles without a record. A trace of the
+write-back unit showed the cause. The batch jobs over 4,096 tokens are split in two,
+and the first four of them were ready to combine at cycles 80,996, 90,876, 101,682
+and 131,382, but started only between 134,894 and 136,800, once the long combine had
+issued its last read. The read engine held one entry at a time, and the fourth job
+found no free entry in the combine queue until the long combine had ended.
 
 Fetch path alone
 ~~~~~~~~~~~~~~~~

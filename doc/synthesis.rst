@@ -142,8 +142,9 @@ has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macro
 and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
 write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
 the largest units, and neither depends much on the row count. The worst path has
-+0.20 ns of slack and is the path of the combiner's region buffer that fails in
-``make synth-wb`` (see Failing builds). Paths into the boxes have at least +1.77 ns
++0.20 ns of slack and is the path of the combiner's region buffer that failed in
+``make synth-wb`` before the head of its request order was registered (see
+Write-back unit). Paths into the boxes have at least +1.77 ns
 and paths out of them at least +2.30 ns. This build and the rows that it boxes were
 run on the RTL of commit 4247796.
 
@@ -163,22 +164,33 @@ timing report is not run by ``make netlist-synth``, because it needs more than t
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
-tracker) add up to 31,206,998 cells, 3,562,606 um\ :sup:`2` and 195 macros. Only the
+tracker) add up to 31,218,875 cells, 3,564,937 um\ :sup:`2` and 195 macros. Only the
 top-level write arbiter (2,198 cells in the 2-row top) is left out of that sum.
 
-Failing builds
---------------
+Write-back unit
+---------------
 
-``make synth-wb`` fails on negative slack. Its worst path has -1.12 ns, and 259
-endpoints fail with a total of -237.9 ns, 247 of them in the region buffer of the
-combiner (``u_comb.u_buf``) and 12 in its read engine (``u_comb.u_read``). The path
-starts at a second register of ``order_rd[1]`` in the netlist (with the same D
-input), reads the head of the request order, selects that burst's beat count in ``received`` by its port and region,
-compares it with the read index, and ends at the beat counts of port 3, which the
-end of a burst clears. Before placement the gate that drives bit 0 of the head's
-region has a fan-out of 67 and no buffer, and it takes 2.06 ns, with 0.88 ns in the
-gate after it. In the 2-row top the mapper drove the same net with a stronger gate
-(1.05 ns), and the same path has +0.20 ns.
+``make synth-wb`` meets the 3.0 ns clock with +0.99 ns of worst slack and no failing
+endpoint on the RTL of commit da7bb4d. The build has 941,218 cells,
+135,338.8 um\ :sup:`2` and 67 macros, and it took 1 hour 35 minutes at a peak of
+3.2 GB on a machine with a load average of 10 to 22 on 8 cores. Its worst path runs
+inside the combiner's region buffer from one bit of the read index through the read
+decision to another bit of it. One gate on it drives 33 loads without a buffer and
+takes 1.04 ns.
+
+The earlier combiner missed the clock by 1.12 ns, with 259 endpoints failing for a
+total of -237.9 ns, 247 of them in the region buffer (``u_comb.u_buf``) and 12 in its
+read engine (``u_comb.u_read``). That path started at a register of ``order_rd``,
+read the head of the request order through the queue's multiplexer, selected the
+burst's beat count in ``received`` by its port and region, compared it with the read
+index, and ended at the beat counts that the end of a burst clears. The gate that
+drove bit 0 of the head's region had a fan-out of 67 and no buffer, and it took
+2.06 ns. The head is now held in registers with a one-hot region select, and the end
+of a burst releases its region from a register in the next cycle
+(:doc:`microarchitecture`, Read engine, merge and row registers). That change alone
+(commit e0961ca) gave +0.96 ns in the same build, with 927,776 cells, in 1 hour
+51 minutes. The combiner that serves its entries
+in turns adds 13,442 cells, most of them the log-sum-exp registers of the divider.
 
 Netlist checks
 --------------

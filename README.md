@@ -94,13 +94,16 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
-| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
-| the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
-| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.750 beats per cycle with interleaved returns, 1.811 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
+| the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.778 beats per cycle interleaved (seed 1), 1.875 and 1.881 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
+| a combine of 2 partitions and 8 rows started beside one of 60 partitions and 32 rows, combiner's testbench | 1,092 cycles against 19,249 for the long combine (seed 1), 1,045 and 1,030 whole-burst (seeds 7 and 3) | ends first, in under a quarter of the long combine's time | `make unit-comb`, `tb_comb +whole` |
+| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.970 beats per cycle, batch KV reads meanwhile at 0.603 tokens per cycle, 59 batch records during the combine, longest stretch without one 2,627 cycles | progress | `combine_beside_decode_short` in `make test` |
+| decode batch beside a job of 120 partitions and 32 rows that combines | 0.704 tokens per cycle beside the combine against 0.775 alone (90.8%); 9 batch records during the combine, longest stretch without one 13,453 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
+| combine, split, abort and ordering tests of the CI list, each on its listed build (35 ROWS=32, 11 ROWS=8) | 46 of 46 pass | all | `make test` (those lines of its list) |
+| write-back mutants M03, M04, M07, M10, M12, M16, M19 and M28 on the present RTL | 8 of 8 killed by `unit-wb` | all killed | `make mutants MUTANT_UNITS=wb` |
 | mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | 29 killed (M11 now by `unit-qload`), 3 proved equivalent by eqy (M13, M25, M27), none waived; the proofs of M13 and M25 reached the 900-second limit of the mutant script in one run at a load average above 20 | at most 2 waived in the whole table | `make mutants` |
 | line and branch coverage of `rtl/` | lines 99.8% (1324 of 1326), branches 99.4% (1574 of 1584), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
 
@@ -120,9 +123,9 @@ pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV 
 score arrays and the top are built with their rows as black boxes that carry a
 timing model of the row's own build, so paths into and out of the rows are timed,
 and their full-size counts add the row build once per row (`doc/synthesis.rst`).
-Every build below except the flat top is one target of `make synth`. The write-back
-unit has paths with negative slack (see Known issues), and no other unit build has
-one. The top has not been synthesized at 32 rows (see Known issues).
+Every build below except the flat top is one target of `make synth`, and no build
+below has a path with negative slack. The write-back build took 1 hour 35 minutes at
+a peak of 3.2 GB. The top has not been synthesized at 32 rows (see Known issues).
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
@@ -132,7 +135,7 @@ one. The top has not been synthesized at 32 rows (see Known issues).
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
-| write-back `bza_wb`, 32 rows | 929,341 | 133,008 | 67 | -1.12 ns | `make synth-wb` |
+| write-back `bza_wb`, 32 rows | 941,218 | 135,339 | 67 | +0.99 ns | `make synth-wb` |
 | fetch `bza_fetch` | 138,457 | 45,500 | 96 | +1.15 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
@@ -141,7 +144,7 @@ one. The top has not been synthesized at 32 rows (see Known issues).
 | write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,206,998 | 3,562,606 | 195 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,218,875 | 3,564,937 | 195 | | sum of the unit rows above |
 
 Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
 constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
@@ -278,12 +281,6 @@ before.
   The same seed passes on the ROWS=8 build. In the `make soak` run this line reached
   the one-hour wall-clock limit at a load average above 20, and the result above is
   from reruns without the limit. ROWS=32 seeds 23 and 28 to 40 were not decided.
-- `combine_beside_decode` (`make perf`) meets its rate target (the batch at 0.704
-  tokens per cycle beside the combine against 0.774 alone) but fails its progress
-  check: only 5 batch jobs complete during the combine, with a gap of 38,494 cycles
-  against the test's limit of 20,000. The likely cause, not traced, is that batch
-  jobs over 4,096 tokens are split and their own combines queue behind the long
-  one. `combine_beside_decode_short`, whose jobs are not split, passes.
 - Sustained read rate misses both targets. The decode batch reaches 0.772 tokens per
   cycle against 0.90 (0.839 with whole-burst returns). Almost every idle R-channel
   cycle then has all 8 reorder slots of its port taken, by bursts in their memory
@@ -310,13 +307,6 @@ before.
   model writes +0. The same kind of difference, an output of a few units against +0 in
   the model and in float64 attention, was seen in short jobs whose last page had a scale
   word left at random memory contents. The cause has not been traced.
-- The write-back unit misses timing before placement (`make synth-wb`): worst slack
-  -1.12 ns at 3.0 ns, total -237.9 ns over 259 endpoints, 247 of them in the
-  combiner's region buffer (`u_comb.u_buf`, from the copy of the read order `order_rd`
-  to the received-beat flags `received`) and 12 in its read engine. The combiner was
-  rebuilt as a background engine after the previous synthesis of the unit, and its
-  buffer's bookkeeping has not been pipelined yet. This is the first synthesis of the
-  rebuilt combiner.
 - `make ci` took 34 min 27 s on 8 cores with other work beside it, over its 30-minute
   limit (see Building and testing). It has not been timed on this tree on an idle
   machine or on two cores.
