@@ -68,7 +68,8 @@ ring    | job queue   |<--end---|           |            | walker     |
   partials, behind a write arbiter, and a partition combiner that runs beside the
   drain path: split jobs wait in a ready list and a 4-entry combine queue, and the
   combiner reads scratch on its own read path to every port into reserved buffer
-  space and merges two beats per cycle.
+  space, merges two beats per cycle, and serves the four entries in turns of whole
+  rows, so a short combine does not wait for a long one.
 
 ## Measured results
 
