@@ -68,7 +68,8 @@ ring    | job queue   |<--end---|           |            | walker     |
   partials, behind a write arbiter, and a partition combiner that runs beside the
   drain path: split jobs wait in a ready list and a 4-entry combine queue, and the
   combiner reads scratch on its own read path to every port into reserved buffer
-  space and merges two beats per cycle.
+  space, merges two beats per cycle, and serves the four entries in turns of whole
+  rows, so a short combine does not wait for a long one.
 
 ## Measured results
 
@@ -94,10 +95,11 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 64 jobs of 128 tokens, n = 4, ROWS=32 build, before the metadata hub change | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build, before the metadata hub change | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
-| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.755 beats per cycle with interleaved returns, 1.812 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
-| the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.788 beats per cycle interleaved (seed 1), 1.872 and 1.879 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
-| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.990 beats per cycle, batch KV reads meanwhile at 0.597 tokens per cycle, 57 batch records during the combine, longest stretch without one 2,614 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines, before the metadata hub change and the combine turns | 0.704 tokens per cycle beside the combine against 0.774 alone (90.9%); the test fails its progress check (see Known issues) | within 10% of the batch alone | `combine_beside_decode` in `make perf` |
+| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.750 beats per cycle with interleaved returns, 1.811 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
+| the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.778 beats per cycle interleaved (seed 1), 1.875 and 1.881 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
+| a combine of 2 partitions and 8 rows started beside one of 60 partitions and 32 rows, combiner's testbench | 1,092 cycles against 19,249 for the long combine (seed 1), 1,045 and 1,030 whole-burst (seeds 7 and 3) | ends first, in under a quarter of the long combine's time | `make unit-comb`, `tb_comb +whole` |
+| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.970 beats per cycle, batch KV reads meanwhile at 0.603 tokens per cycle, 59 batch records during the combine, longest stretch without one 2,627 cycles | progress | `combine_beside_decode_short` in `make test` |
+| decode batch beside a job of 120 partitions and 32 rows that combines, on the combiner with turns before the metadata hub change was merged | 0.704 tokens per cycle beside the combine against 0.775 alone (90.8%); 9 batch records during the combine, longest stretch without one 13,453 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -139,9 +141,9 @@ pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV 
 score arrays and the top are built with their rows as black boxes that carry a
 timing model of the row's own build, so paths into and out of the rows are timed,
 and their full-size counts add the row build once per row (`doc/synthesis.rst`).
-Every build below except the flat top is one target of `make synth`. No unit build has
-a path with negative slack. The write-back row predates the last changes to that unit,
-and the top has not been synthesized at 32 rows (see Known issues).
+Every build below except the flat top is one target of `make synth`, and no build
+below has a path with negative slack. The write-back build took 1 hour 35 minutes at
+a peak of 3.2 GB, before the converter's flush of values below 2^-1022. The top has not been synthesized at 32 rows (see Known issues).
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
@@ -151,7 +153,7 @@ and the top has not been synthesized at 32 rows (see Known issues).
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
 | query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
-| write-back `bza_wb`, 32 rows, before the combine turns and the converter's flush below 2^-1022 | 927,776 | 132,988 | 67 | +0.96 ns | `make synth-wb` |
+| write-back `bza_wb`, 32 rows | 941,218 | 135,339 | 67 | +0.99 ns | `make synth-wb` |
 | fetch `bza_fetch` | 160,897 | 57,411 | 128 | +0.74 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
@@ -160,7 +162,7 @@ and the top has not been synthesized at 32 rows (see Known issues).
 | write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,229,438 | 3,574,517 | 227 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,241,315 | 3,576,848 | 227 | | sum of the unit rows above |
 
 Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
 constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
@@ -295,15 +297,6 @@ before.
   latest runs on the loaded machine, over the one-hour limit of `make soak`, so a
   `make soak` on a loaded machine reports it killed and leaves it undecided. Both
   runs passed without the limit.
-- `combine_beside_decode` (`make perf`) meets its rate target (the batch at 0.704
-  tokens per cycle beside the combine against 0.774 alone) but fails its progress
-  check: only 5 batch jobs complete during the combine, with a gap of 38,494 cycles
-  against the test's limit of 20,000. The likely cause, not traced, is that batch
-  jobs over 4,096 tokens are split and their own combines queue behind the long
-  one. `combine_beside_decode_short`, whose jobs are not split, passes. The combine
-  entries are now served in turns of whole rows to remove that wait, but
-  `combine_beside_decode` has not been measured on that change: its one run was
-  stopped at 1,800 s on the loaded machine.
 - Sustained read rate misses both targets. The decode batch reaches 0.773 tokens per
   cycle against 0.90 (0.849 with whole-burst returns). Most idle R-channel cycles then
   have all 8 reorder slots of their port taken, by bursts in their memory latency or
@@ -325,12 +318,8 @@ before.
   counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
   from reset to the first write and at times later while responses are still in their
   latency, but never while `bvalid` is high.
-- The write-back unit's synthesis figure (`make synth-wb`, +0.96 ns) is of the
-  combiner with its head burst held in registers, which closed the earlier miss of
-  -1.12 ns in the region buffer (`u_comb.u_buf`). The later changes to the unit, the
-  combine entries served in turns and the converter's flush of values below 2^-1022,
-  have not been synthesized, and `make synth` has not been rerun on the fetch unit
-  beyond the metadata hub change's own run (`doc/synthesis.rst`).
+- The converter's flush of values below 2^-1022 came after the last `make synth-wb`
+  (+0.99 ns on the combiner with turns), and it has not been synthesized.
 - The combine entries are served in turns of whole rows, so that a short combine runs
   beside a long one. With four long combines in the queue they all advance together,
   and the first of them ends near 170,000 cycles instead of 43,500, with no entry free
