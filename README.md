@@ -75,10 +75,10 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list, both builds | 140 of 141 pass on the present RTL and tests, `append_overlap_five_jobs` failing as a known issue | all | `make test` |
-| unit testbenches | 11 of 11 pass. `tb_fetch`, `tb_walker` and `tb_comb` were rerun on the RTL with the metadata hub change, the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90). The other 8 contain no fetch RTL and were not rerun | all | `make unit` |
-| soak, `dv/tests/cases/soak.list` (80 lines), RTL of commit 4247796 | 80 lines run, 80 pass, none fail, none undecided; seed 16 on ROWS=32 passed without the one-hour limit (see below) | all | `make soak`, in three runs (below) |
-| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached, rerun on the RTL with the metadata hub change | proved | `make formal` |
+| top-level tests, CI list, both builds | 140 of 141 pass; `append_overlap_five_jobs` fails as a known issue | all | `make test` |
+| unit testbenches | 11 of 11 pass; the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90) | all | `make unit` |
+| soak, `dv/tests/cases/soak.list` (80 lines) | on the present RTL: the 40 ROWS=8 lines pass, and the ROWS=32 lines were started at the end of the session and are not all decided (below). On the RTL of commit 4247796: 80 lines run, 80 pass | all | `make soak` (the present RTL in part of its list, 4247796 in three runs, below) |
+| formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
@@ -93,7 +93,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle; 0.662 before the metadata hub change | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.590 tokens per cycle; 0.497 before the metadata hub change | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | 64 jobs of 128 tokens, n = 4, ROWS=32 build, before the metadata hub change | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build, before the metadata hub change | 0.494 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.611 tokens per cycle; 0.494 before the metadata hub change | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.750 beats per cycle with interleaved returns, 1.811 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.778 beats per cycle interleaved (seed 1), 1.875 and 1.881 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
@@ -103,8 +103,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | 29 killed (M11 now by `unit-qload`), 3 proved equivalent by eqy (M13, M25, M27), none waived; the proofs of M13 and M25 reached the 900-second limit of the mutant script in one run at a load average above 20. After the metadata hub change the fetch mutants were rerun: M29 killed, and M18 survived until the hub's checker asserted its round robin, which kills it | at most 2 waived in the whole table | `make mutants` |
-| line and branch coverage of `rtl/` | lines 99.8% (1324 of 1326), branches 99.4% (1574 of 1584), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
+| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | 29 killed (M11 by `unit-qload`, M18 by the hub checker's round-robin assertion), 3 proved equivalent by eqy (M13, M25, M27), none waived | at most 2 waived in the whole table | `make mutants` |
+| line and branch coverage of `rtl/` | lines 99.9% (1365 of 1367), branches 99.3% (1611 of 1622), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
 
 The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
 cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
@@ -273,6 +273,7 @@ and test, and counts only if the test passes.
 | with coverage: 8 cores, the present RTL and tests without `scale_extremes`, with a model compile and two short tests beside it (load average about 12) | passed | 34 min 27 s |
 | with coverage: 8 cores, the CI run of commit 270cf6b (other load on the machine not recorded) | passed | 19 min 37 s |
 | with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), commit 270cf6b, other work on the remaining six cores | passed | 58 min 22 s |
+| with coverage: 8 cores, the present RTL and tests, with a soak, two perf runs and a long combine test beside it (load average 4 to 15) | passed | 29 min 0 s |
 
 The limits are 30 minutes on 8 cores and 90 minutes on two cores. Commit 270cf6b,
 which holds every combine test of the present list, took 19 min 37 s in its CI run on 8
@@ -308,10 +309,11 @@ before.
   idle cycles wait mostly for reorder slots, and the four append slots, held 680 and
   667 cycles on average, bound the rate at 0.747 and 0.762 in the two runs (4 x 127
   tokens read from memory per slot lifetime). At n = 4 the decode batch reaches 0.754
-  and the short jobs 0.590, and the Q and metadata reads of a 128-token job leave a
-  ceiling of 0.67 under the memory model. The n = 4
-  runs with whole-burst returns (0.805 for the decode batch, 0.494 for the short jobs)
-  were last measured before the metadata hub change. `doc/microarchitecture.rst`
+  and the short jobs 0.590 (0.611 with whole-burst returns), and the Q and metadata
+  reads of a 128-token job leave a ceiling of 0.67 under the memory model. In the n = 4
+  short jobs with whole-burst returns the four append slots are all taken in 96% of
+  the cycles and bound the rate at 0.645. The decode batch at n = 4 with whole-burst
+  returns (0.805) was last measured before the metadata hub change. `doc/microarchitecture.rst`
   (Performance) gives the account of each run. The perf tests are in
   `dv/tests/cases/known_issues.list`.
 - The specification does not say whether `bready` is asserted in every cycle. The harness
