@@ -1552,8 +1552,11 @@ of the 32 response regions hold answered data on average. The idle cycles are 53
 state 1, 19% in state 5 (credit, 95% of them waiting for a query credit) and 13% in
 state 6. State 4 has 31 idle cycles, where it had 36% of them before. A partition's Q
 beats are all in 393 cycles after its last Q request, and the append slot lives
-823.0 cycles, a bound of 0.617. The whole-burst run and the 64-job run were not
-repeated on this design.
+823.0 cycles, a bound of 0.617. With whole-burst returns the same jobs read 0.611
+tokens per cycle, against 0.494 before the hub change. There the four append slots
+are all taken in 95.8% of the cycles and live 793.4 cycles, a bound of 0.645, and the
+idle cycles are 44% in state 1, 24% in state 5 (96% of them waiting for a query
+credit) and 19% in state 6. The 64-job run was not repeated on this design.
 
 The moving-maximum test (``perf_moving_max``, ROWS=8) took 3,514 cycles with the
 row maximum fixed and 3,514 with it moving mid-page before the hub change, so the
