@@ -1563,12 +1563,13 @@ row maximum fixed and 3,514 with it moving mid-page before the hub change, so th
 move adds no fetch bubble. It has not been run since.
 
 The decode batch of ``combine_beside_decode`` (ROWS=32, 64 jobs of 1K to 8K tokens,
-partition length 4,096), run on the combiner with turns before the metadata hub change
-was merged, reads 0.775 tokens per cycle alone and 0.704 beside a job of
+partition length 4,096) reads 0.774 tokens per cycle alone and 0.703 beside a job of
 120 partitions and 32 rows that combines, 90.8% of the rate alone. The combine reads
-0.942 beats per cycle from cycle 69,169 to 138,477, and KV is read at 0.620 tokens
+0.956 beats per cycle from cycle 69,178 to 137,427, and KV is read at 0.621 tokens
 per cycle meanwhile. Nine batch jobs complete in that time, and the longest stretch
-without a batch record is 13,453 cycles, within the test's limit of 20,000.
+without a batch record is 13,355 cycles, within the test's limit of 20,000. On the
+combiner with turns before the metadata hub change was merged, the same run gave
+0.704 against 0.775 and a longest stretch of 13,453 cycles.
 
 Before the combiner served its entries in turns, the same run completed 5 batch jobs
 during the combine, with a stretch of 38,678 cycles without a record. A trace of the

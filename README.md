@@ -77,7 +77,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 |---|---|---|---|
 | top-level tests, CI list, both builds | 140 of 141 pass; `append_overlap_five_jobs` fails as a known issue | all | `make test` |
 | unit testbenches | 11 of 11 pass; the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90) | all | `make unit` |
-| soak, `dv/tests/cases/soak.list` (80 lines) | on the present RTL: the 40 ROWS=8 lines pass, and the ROWS=32 lines were started at the end of the session and are not all decided (below). On the RTL of commit 4247796: 80 lines run, 80 pass | all | `make soak` (the present RTL in part of its list, 4247796 in three runs, below) |
+| soak, `dv/tests/cases/soak.list` (80 lines) | on the present RTL: 54 lines decided, all pass (the 40 ROWS=8 lines and ROWS=32 seeds 1 to 14); ROWS=32 seeds 15 to 40 not decided. On the RTL of commit 4247796: 80 lines run, 80 pass | all | `make soak` (the present RTL in part of its list, 4247796 in three runs, below) |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
 | the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
@@ -99,7 +99,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.778 beats per cycle interleaved (seed 1), 1.875 and 1.881 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
 | a combine of 2 partitions and 8 rows started beside one of 60 partitions and 32 rows, combiner's testbench | 1,092 cycles against 19,249 for the long combine (seed 1), 1,045 and 1,030 whole-burst (seeds 7 and 3) | ends first, in under a quarter of the long combine's time | `make unit-comb`, `tb_comb +whole` |
 | a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.970 beats per cycle, batch KV reads meanwhile at 0.603 tokens per cycle, 59 batch records during the combine, longest stretch without one 2,627 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines, on the combiner with turns before the metadata hub change was merged | 0.704 tokens per cycle beside the combine against 0.775 alone (90.8%); 9 batch records during the combine, longest stretch without one 13,453 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
+| decode batch beside a job of 120 partitions and 32 rows that combines | 0.703 tokens per cycle beside the combine against 0.774 alone (90.8%); 9 batch records during the combine, longest stretch without one 13,355 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
@@ -116,7 +116,11 @@ of 0.67 tokens per cycle under the memory model, below the 0.75 target.
 The rates count the KV tokens read from memory. Each perf test prints the read-port
 account of `doc/microarchitecture.rst` (Performance).
 
-The soak figures come from three runs on the same RTL (commit 4247796, before the fix of
+On the present RTL the soak list was run in part, from a harness built from the same
+RTL and tests: the 40 ROWS=8 lines three at a time, all passing, then the ROWS=32 lines
+two at a time under the one-hour limit, of which seeds 1 to 14 passed and the rest
+were still running or not started when these figures were taken. The other soak
+figures come from three runs on the same RTL (commit 4247796, before the fix of
 drained values below 2^-1022 in the write-back converter). A `make soak` run decided 66 lines, and of those only
 seed 16 on ROWS=32 failed. ROWS=32 seeds 23 and 28 to 40 were then run on their own
 list, two at a time under the one-hour limit of `make soak`, and all 14 passed in 24
