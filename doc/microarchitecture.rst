@@ -1155,9 +1155,23 @@ and ``rready`` never falls. A block that is discarded (kill, bad scale pair or r
 error) stops reading its slots when it is popped, exactly like a block whose last
 token is sent. A pair whose next slot is not idle counts as having no free slot, so
 the block goes to the other pair if that pair has room, and otherwise the issue
-waits. A beat held on the R channel would also hold the scale
-pairs, Q beats and combine reads behind it, which the merge may need before it can
-free the old rows.
+waits. A beat held on the R channel would also hold the scale pairs, Q beats and
+combine reads behind it, which the merge may need before it can free the old rows.
+The cost is that a slot's next burst starts its memory latency only once the old
+rows have been read, so that latency does not overlap the read-out.
+
+The block queue of the KV burst issue holds ``BLOCK_QUEUE_DEPTH`` entries, which
+is ``NUM_PORTS`` x ``REORDER_SLOTS`` (32), one per reorder slot. A memory block
+holds its entry and a reorder slot on each port of its pair from its issue until
+its final token has been sent. The bypass record of every append job and the
+closing record of a killed or faulted partition take an entry without a slot. The
+token merge's queue of scale pairs has the same depth.
+
+The metadata hub frees a burst's ID at its last beat and keeps the answer in a
+response region until the requester reads it in request order (see Burst slots and
+response regions). Answers that wait for an earlier answer of their requester
+therefore hold a region and not an ID, and the specification's limit of 4 metadata
+bursts per port applies to bursts in flight only.
 
 Fetch account
 ~~~~~~~~~~~~~
@@ -1214,22 +1228,50 @@ applies is reported.
 
 When the walker has no record on ``blocks``, state 6 is tested first, then state
 8, then states 4 and 3. When the issue cannot take the walker's record, state 5 is
-tested first, then state 4, then state 9, and state 1 is reported otherwise. Runs
-made before state 9 was added count its cycles in state 1.
+tested first, then state 4, then state 9, and state 1 is reported otherwise.
 
 State 5 is split by a second report, ``bza_fetch_credit(kind)``, made once per
 cycle. It says whether the merge head lacks a query credit or, with its query
 credit taken, a drain credit. The perf tests of the decode batch and the short jobs
 print the idle cycles of state 5 under each of the two.
 
+The same file holds a walker monitor, which reports the grants, the first records
+of partitions, the scale-pair reads and the state of the hub. Every perf test
+prints its figures.
+
+.. list-table:: Walker and hub figures
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Meaning
+   * - grants by first entry
+     - grants whose first entry had its scale pair, was waiting for it, or was not
+       yet translated
+   * - first record
+     - mean cycles from a partition's grant to its first block record
+   * - scale read
+     - mean cycles from a scale-pair request to its answer
+   * - pending buffer full
+     - share of cycles with the walker's pending buffer full
+   * - metadata IDs
+     - share of cycles with all 16 metadata IDs busy, and the mean number busy
+   * - response regions
+     - share of cycles with all 32 regions busy, the mean number busy and the mean
+       number holding answered data
+   * - out of regions
+     - share of port cycles in which a port has no free region but a free ID
+   * - scale read waits
+     - share of cycles in which the next scale-pair read waits for a port
+
 A second bound monitor in the same file, ``bza_append_account``, follows the
 append slots. In every cycle it reports how many slots are taken and whether the
 scheduler holds an append job's first partition only because no slot is free (the
-partition could otherwise be granted). It also reports, per job, the take, the cycle in
-which the first appended token becomes ready in the bypass buffer, the first cycle
-in which the token merge's head is that token (the merge asks for it), and the
-slot's free. The testbench prints these figures at the end of every test that
-freed a slot.
+partition could otherwise be granted). It also reports, per job, the take, the
+cycle in which the first appended token becomes ready in the bypass buffer, the
+first cycle in which the token merge's head is that token (the merge asks for it),
+and the slot's free. The testbench prints these figures at the end of every test
+that freed a slot.
 
 .. list-table:: Append account figures
    :header-rows: 1
@@ -1293,13 +1335,11 @@ Measured rates
 The read rate is measured as :doc:`interface` defines it, by the perf tests of
 ``make perf`` (``dv/tests/cases/perf.list``). Every batch and short job of these
 runs reads its source token, writes it and takes it by bypass, so a 128-token job
-reads 127 tokens from memory. The bound that four append slots set on the read rate
-of such jobs is therefore 4 x 127 tokens per slot lifetime, where the append account
-prints it with the context length of 128. Each test was run
-once with its fixed seed, on the design as this chapter describes it unless a
-figure is marked as taken before the hub change. Those figures come from the RTL
-before the hub freed its IDs at the last beat and before the block queue was
-deepened (see Metadata IDs freed at the last beat and Block queue).
+reads 127 tokens from memory. The append-slot bound of such jobs is therefore
+4 x 127 tokens per slot lifetime, while the append account prints it with the
+context length of 128. Each test runs once with its fixed seed. A rate marked as
+measured on an earlier RTL has not been retaken on the design as this chapter
+describes it.
 
 .. list-table:: Read rate, tokens per cycle
    :header-rows: 1
@@ -1320,7 +1360,7 @@ deepened (see Metadata IDs freed at the last beat and Block queue).
    * - decode batch, 64 sequences, 1K to 32K, n = 4
      - ROWS=32
      - 0.754
-     - 0.805, before the hub change
+     - 0.805, measured on an earlier RTL, not retaken
      - 0.90
      - ``perf_decode_batch_n4``, ``perf_decode_batch_n4_whole``
    * - 256 back-to-back 128-token jobs, n = 1
@@ -1332,12 +1372,12 @@ deepened (see Metadata IDs freed at the last beat and Block queue).
    * - 256 back-to-back 128-token jobs, n = 4
      - ROWS=32
      - 0.590
-     - 0.494, before the hub change
+     - 0.611
      - 0.75
      - ``perf_short_jobs_n4``, ``perf_short_jobs_n4_whole``
    * - 64 back-to-back 128-token jobs, n = 4
      - ROWS=32
-     - 0.487, before the hub change
+     - 0.487, measured on an earlier RTL, not retaken
      - not run
      - 0.75
      - ``perf_short_jobs_n4_64``
@@ -1345,75 +1385,61 @@ deepened (see Metadata IDs freed at the last beat and Block queue).
 The R channels of the four ports, summed, spent their cycles as follows. Idle
 cycles are split by the fetch account state. State 7 (tracker) had no idle cycle in
 any run, every idle cycle had a report, and no R-channel cycle was held (``rready``
-low). The runs before the hub change had no state 9 and counted its cycles in
-state 1.
+low).
 
 .. list-table:: R-channel cycles and idle cycles by state, decode batch
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 34 22 22 22
 
    * - Cycles
      - n = 1
      - n = 1, whole bursts
      - n = 4
-     - n = 4, whole bursts, before the hub change
    * - KV beat
      - 77.3%
      - 84.9%
      - 75.4%
-     - 80.5%
    * - metadata beat
      - 2.2%
      - 2.4%
      - 4.7%
-     - 5.0%
    * - RVALID withheld by the memory model
      - 8.8%
      - 9.7%
      - 8.9%
-     - 9.5%
    * - idle
      - 11.7%
      - 3.0%
      - 11.0%
-     - 5.0%
    * - idle, 0 issuing
      - 84,369
      - 21,521
      - 74,795
-     - 31,113
    * - idle, 1 no slot
      - 573,011
      - 122,334
      - 506,002
-     - 183,990
    * - idle, 2 meta limit
      - 5,310
      - 5,536
      - 10,882
-     - 11,771
    * - idle, 3 no block
      - 326
      - 308
      - 277
-     - 259
    * - idle, 4 scale wait
      - 0
      - 44
      - 9
-     - 17,907
    * - idle, 5 credit
      - 218
      - 101
      - 1,414
-     - 1,305
    * - idle, 6 no partition
      - 6,359
      - 5,611
      - 12,292
-     - 11,607
    * - idle, 8 no grant
-     - 8
      - 8
      - 8
      - 8
@@ -1421,978 +1447,183 @@ state 1.
      - 0
      - 0
      - 0
-     - (in state 1)
 
-.. list-table:: R-channel cycles and idle cycles by state, 128-token jobs
+.. list-table:: R-channel cycles, idle cycles by state and append and hub figures, 128-token jobs
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 34 22 22 22
 
    * - Cycles
      - n = 1
      - n = 1, whole bursts
      - n = 4
-     - n = 4, whole bursts, before the hub change
    * - KV beat
      - 73.2%
      - 74.8%
      - 59.0%
-     - 49.3%
    * - metadata beat
      - 7.5%
      - 7.7%
      - 20.5%
-     - 17.1%
    * - RVALID withheld by the memory model
      - 9.0%
      - 9.3%
      - 8.9%
-     - 7.4%
    * - idle
      - 10.4%
      - 8.2%
      - 11.7%
-     - 26.1%
    * - idle, 0 issuing
      - 1,973
      - 1,444
      - 2,214
-     - 12,322
    * - idle, 1 no slot
      - 12,863
      - 7,528
      - 13,348
-     - 29,789
    * - idle, 2 meta limit
      - 1,125
      - 1,783
      - 815
-     - 150
    * - idle, 3 no block
      - 300
      - 324
      - 516
-     - 550
    * - idle, 4 scale wait
      - 0
      - 91
      - 31
-     - 20,647
    * - idle, 5 credit
      - 22
      - 206
      - 4,850
-     - 497
    * - idle, 6 no partition
      - 2,112
      - 2,662
      - 3,328
-     - 3,272
    * - idle, 8 no grant
      - 8
      - 219
-     - 8
      - 8
    * - idle, 9 queue full
      - 0
      - 0
      - 0
-     - (in state 1)
    * - append slot lifetime, cycles
      - 680.3
      - 666.6
      - 823.0
-     - 986.3
    * - bound, 4 x 127 / lifetime
      - 0.747
      - 0.762
      - 0.617
-     - 0.515
    * - cycles with all 16 metadata IDs busy
      - 9.3%
      - 68.6%
      - 32.1%
-     - 91.2%
    * - cycles in which the next scale-pair read waits for a port
      - 5.5%
      - 61.6%
      - 18.1%
-     - 88.8%
 
-In the decode batch most idle cycles have every reorder slot of the port taken (86%
-of them with interleaved returns, 79% with whole bursts), by bursts in their memory
-latency or by complete bursts whose block waits for in-order consumption or for its
-rows to be read. The batch made little use of the hub's IDs before the change (all
-16 busy in 3.3% of its cycles) and reads 0.773 tokens per cycle with interleaved
-returns against 0.772 before, and 0.849 with whole bursts against 0.839. The design
-that issued a slot's next burst at once and held its beats on the R channel until
-the old rows were read reached 0.797 and 0.829. A slot's next burst now begins its
-memory latency only after the old rows are read, so that latency no longer overlaps
-the read-out, which is the likely cause of the lower interleaved rate.
+Decode batch
+^^^^^^^^^^^^
 
-With four query tokens the decode batch reads 0.754 tokens per cycle, against 0.755
-before the hub change, and 84% of its idle cycles are in state 1. Its metadata reads
-take 4.7% of the R-channel cycles and all 16 IDs are busy in 0.2% of its cycles, so
-the hub does not limit it. The whole-burst run was not repeated on this design.
+The 0.90 target equals the whole port supply that the memory model's R-channel
+stalls leave, so it is reached only if no R-channel cycle carries metadata or is
+idle. The rate is bounded by the share of cycles that are neither withheld nor
+metadata beats, and the idle cycles make up the rest of the gap.
 
-The 128-token jobs read 0.732 tokens per cycle with interleaved returns and 0.748
-with whole bursts, against 0.703 and 0.662 before the hub change. Their scale-pair
-reads no longer wait behind answers that hold IDs, so state 4 (scale wait) is down
-to 0 and 91 idle cycles. With interleaved returns 70% of the idle cycles wait for
-reorder slots (state 1), and the append slots, which live 680.3 cycles, bound the
-rate at 0.747. With whole bursts the append slots bind. Each lives 666.6 cycles, a
-bound of 0.762, and the scheduler holds a first partition for a free slot in 37.4%
-of the cycles. The 16 metadata IDs are then all busy in 68.6% of the cycles with
-bursts in flight (14.9 busy on average), so the specification's 4 metadata bursts
-per port now limit the metadata reads of this run, and a scale-pair read waits for a
-port in 61.6% of the cycles.
+At n = 1 the batch reads 0.773 tokens per cycle with interleaved returns and 0.849
+with whole bursts. Most idle cycles are in state 1 (86% of them with interleaved
+returns, 79% with whole bursts), with every reorder slot of the port taken by bursts
+in their memory latency or by complete bursts whose block waits for in-order
+consumption or for its rows to be read. The bound is thus the reorder capacity of
+``REORDER_SLOTS`` (8) bursts of 32 beats per port against in-order consumption.
+With interleaved returns the bursts of a port share its R channel beat by beat, so
+each burst completes several transfer times after its first beat and a block holds
+its slots longer than with whole bursts. All 16 metadata IDs are busy in 0.0% of the
+cycles, so the hub does not limit the batch.
 
-With four query tokens the 128-token jobs read 0.590 tokens per cycle, against
-0.497 before the hub change. Metadata takes 20.5% of the R-channel cycles, and 7.5
-of the 32 response regions hold answered data on average. The idle cycles are 53% in
-state 1, 19% in state 5 (credit, 95% of them waiting for a query credit) and 13% in
-state 6. State 4 has 31 idle cycles, where it had 36% of them before. A partition's Q
-beats are all in 393 cycles after its last Q request, and the append slot lives
-823.0 cycles, a bound of 0.617. With whole-burst returns the same jobs read 0.611
-tokens per cycle, against 0.494 before the hub change. There the four append slots
-are all taken in 95.8% of the cycles and live 793.4 cycles, a bound of 0.645, and the
-idle cycles are 44% in state 1, 24% in state 5 (96% of them waiting for a query
-credit) and 19% in state 6. The 64-job run was not repeated on this design.
+At n = 4 the batch reads 0.754 tokens per cycle with interleaved returns, and 84% of
+its idle cycles are in state 1. Its metadata reads take 4.7% of the R-channel cycles
+and all 16 IDs are busy in 0.2% of its cycles, so the hub does not limit it either.
+The whole-burst rate of 0.805 was measured on an earlier RTL and not retaken.
 
-The moving-maximum test (``perf_moving_max``, ROWS=8) took 3,514 cycles with the
-row maximum fixed and 3,514 with it moving mid-page before the hub change, so the
-move adds no fetch bubble. It has not been run since.
+128-token jobs
+^^^^^^^^^^^^^^
+
+Three bounds apply to back-to-back 128-token jobs, besides the port supply:
+
+* The four append slots. Every job holds a slot, so the rate is at most
+  ``BYPASS_JOBS`` x 127 / slot lifetime.
+* The four fetch slots. A partition that spends longer in the fetch path than
+  4 x 128 / 0.75 = 683 cycles keeps the rate below 0.75. State 8 (no grant) counts
+  the idle cycles in which the fetch slots are the limit.
+* At n = 4, the Q, source and other metadata reads of a 128-token job leave a
+  ceiling of 0.67 tokens per cycle under the memory model, below the 0.75 target.
+
+At n = 1 with interleaved returns the jobs read 0.732 tokens per cycle. 70% of the
+idle cycles wait for reorder slots (state 1), and the append slots, which live
+680.3 cycles, bound the rate at 0.747. A partition's first block record leaves
+211.1 cycles after its grant on average.
+
+With whole bursts the jobs read 0.748, and the append slots bind. Each lives 666.6
+cycles, a bound of 0.762, and the scheduler holds a first partition for a free slot
+in 37.4% of the cycles. The 16 metadata IDs are all busy in 68.6% of the cycles,
+14.9 of them on average, so the specification's 4 metadata bursts per port limit the
+metadata reads of this run, and a scale-pair read waits for a port in 61.6% of the
+cycles. The first block record leaves 143.7 cycles after the grant. State 8 has 219
+idle cycles here and 8 in the other runs, so the four fetch slots do not bind.
+
+At n = 4 with interleaved returns the jobs read 0.590 tokens per cycle. Metadata
+takes 20.5% of the R-channel cycles, and 7.5 of the 32 response regions hold
+answered data on average. The idle cycles are 53% in state 1, 19% in state 5
+(credit, 95% of them waiting for a query credit) and 13% in state 6. A partition's
+Q beats are all in 393 cycles after its last Q request, and the append slot lives
+823.0 cycles, a bound of 0.617.
+
+At n = 4 with whole bursts the jobs read 0.611 tokens per cycle. The four append
+slots are all taken in 95.8% of the cycles and live 793.4 cycles, a bound of 0.645
+as the append account prints it, with 128 tokens per job. The idle cycles are 44% in state 1, 24% in state 5 (96% of them
+waiting for a query credit) and 19% in state 6.
+
+Drain credit will bind near the target at n = 4. In ``perf_short_jobs_n4_64``,
+measured on an earlier RTL and not retaken, the drain set was freed 165 to 168
+cycles after a partition's final token, close to the 171 cycles per partition that
+0.75 tokens per cycle allows.
+
+In the n = 1 runs of the short jobs and the decode batch, measured on an earlier RTL
+and not retaken, at most 19.97 of the 32 response regions were busy on average, all
+32 were never busy together, and a port ran out of regions while it had a free ID in
+at most 1.02% of its cycles.
+
+Append overlap
+^^^^^^^^^^^^^^
+
+``append_overlap_five_jobs`` of ``make test`` (16 sequences, one 128-token append
+job each) expects five append jobs to have their source read before the first of
+them writes output, and it fails. A fifth job enters the fetch path only when the
+first leaves it (``FETCH_SLOTS`` is four), and its block-table read and reservation
+then take longer than the first job needs to reach its first output write.
+``append_slots_recycled`` shows four jobs overlapping, with every append slot freed
+before its job ends.
+
+Moving maximum
+^^^^^^^^^^^^^^
+
+``perf_moving_max`` (ROWS=8) took 3,514 cycles with the row maximum fixed and 3,514
+with it moving mid-page, so the move adds no fetch bubble. These figures were
+measured on an earlier RTL and not retaken.
+
+Combine beside a decode batch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The decode batch of ``combine_beside_decode`` (ROWS=32, 64 jobs of 1K to 8K tokens,
 partition length 4,096) reads 0.774 tokens per cycle alone and 0.703 beside a job of
 120 partitions and 32 rows that combines, 90.8% of the rate alone. The combine reads
 0.956 beats per cycle from cycle 69,178 to 137,427, and KV is read at 0.621 tokens
 per cycle meanwhile. Nine batch jobs complete in that time, and the longest stretch
-without a batch record is 13,355 cycles, within the test's limit of 20,000. On the
-combiner with turns before the metadata hub change was merged, the same run gave
-0.704 against 0.775 and a longest stretch of 13,453 cycles.
-
-Before the combiner served its entries in turns, the same run completed 5 batch jobs
-during the combine, with a stretch of 38,678 cycles without a record. A trace of the
-write-back unit showed the cause. The batch jobs over 4,096 tokens are split in two,
-and the first four of them were ready to combine at cycles 80,996, 90,876, 101,682
-and 131,382, but started only between 134,894 and 136,800, once the long combine had
-issued its last read. The read engine held one entry at a time, and the fourth job
-found no free entry in the combine queue until the long combine had ended.
-
-Fetch path alone
-~~~~~~~~~~~~~~~~
-
-The tables below were measured on the fetch path alone, before the append path was
-connected: the bypass port of the fetch unit was tied to ``k_ready`` high with zero
-data, so every job took positions L - n to L - 1 from the bypass port, failed its
-result check and reported append-committed 0, and the tracker check ports were tied
-to ``hold`` low. The rates count KV tokens read from memory, which these runs read
-as the full design does.
-
-.. list-table:: Read rate, tokens per cycle
-   :header-rows: 1
-   :widths: 40 14 12 10 24
-
-   * - Workload
-     - Build
-     - Rate
-     - Target
-     - Test in ``make perf``
-   * - decode batch, 64 sequences, 1K to 32K, n = 1
-     - ROWS=8, ROWS=32
-     - 0.797
-     - 0.90
-     - ``perf_decode_batch_n1``
-   * - decode batch, 64 sequences, 1K to 32K, n = 4
-     - ROWS=32
-     - 0.761
-     - 0.90
-     - ``perf_decode_batch_n4``
-   * - 256 back-to-back 128-token jobs, n = 1
-     - ROWS=8, ROWS=32
-     - 0.721
-     - 0.75
-     - ``perf_short_jobs_n1``
-   * - 256 back-to-back 128-token jobs, n = 4
-     - ROWS=32
-     - 0.379
-     - 0.75
-     - ``perf_short_jobs_n4``
-
-The R channels of the four ports, summed, spent their cycles as follows. Idle
-cycles are split by the fetch account state.
-
-.. list-table:: R-channel cycles and idle cycles by state, all ports
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Cycles
-     - decode, n = 1
-     - decode, n = 4
-     - short, n = 1
-     - short, n = 4
-   * - KV beat
-     - 79.7%
-     - 76.1%
-     - 72.1%
-     - 37.9%
-   * - metadata beat
-     - 2.2%
-     - 4.7%
-     - 6.0%
-     - 10.5%
-   * - RVALID withheld by the memory model
-     - 9.1%
-     - 9.0%
-     - 8.8%
-     - 5.4%
-   * - idle
-     - 8.9%
-     - 10.2%
-     - 13.1%
-     - 46.2%
-   * - idle, 0 issuing
-     - 50,243
-     - 49,937
-     - 4,637
-     - 21,000
-   * - idle, 1 no slot
-     - 427,162
-     - 414,957
-     - 13,759
-     - 66,501
-   * - idle, 2 meta limit
-     - 4,598
-     - 9,779
-     - 699
-     - 154
-   * - idle, 3 no block
-     - 624
-     - 3,664
-     - 1,005
-     - 547
-   * - idle, 4 scale wait
-     - 3,635
-     - 55,071
-     - 993
-     - 0
-   * - idle, 5 credit
-     - 288
-     - 2,892
-     - 195
-     - 63,470
-   * - idle, 6 no partition
-     - 9,312
-     - 21,213
-     - 2,403
-     - 3,455
-
-No R-channel cycle was held for a reused reorder slot. In the decode
-batch and the n = 1 short jobs, almost all idle cycles have every reorder slot of
-the port taken. A slot then holds either a burst still in its memory latency or a
-complete burst whose block waits behind an earlier block that is still arriving,
-because the merge sends tokens in order and the memory model interleaves the beats
-of the port's bursts. The walker, the scale reads and the metadata limit each cost
-less than 1% of the idle cycles. With four query tokens the decode batch reads twice
-the metadata, and the walker's ``PEND_DEPTH`` blocks wait for their scale pairs in
-10% of its idle cycles. The gap between the measured rate and what the
-withheld and metadata cycles leave (0.887 for the decode batch, 0.852 for the short
-jobs) is therefore the reorder capacity of 8 slots of 32 beats per port against
-in-order consumption. With four query tokens, the merge waits for query and drain
-credits in 41% of the idle cycles, because the query loader reads 128 beats of Q
-and the write-back unit writes 128 output beats for every job, and neither keeps
-pace with 128-token jobs.
-
-Full design
-~~~~~~~~~~~
-
-The runs of this section were made on the full design before partitions were
-released ahead of their grant. The n = 1 rows were measured with append slots freed
-at the K of the last appended token, on the ROWS=8 build only. The n = 4 rows were
-measured while a slot was held until the job's ``job_end`` and have not been run
-since.
-
-.. list-table:: Read rate of the full design, tokens per cycle
-   :header-rows: 1
-   :widths: 40 14 12 10 24
-
-   * - Workload
-     - Build
-     - Rate
-     - Target
-     - Test in ``make perf``
-   * - decode batch, 64 sequences, 1K to 32K, n = 1
-     - ROWS=8
-     - 0.797
-     - 0.90
-     - ``perf_decode_batch_n1``
-   * - decode batch, 64 sequences, 1K to 32K, n = 4
-     - ROWS=32
-     - 0.758
-     - 0.90
-     - ``perf_decode_batch_n4``
-   * - 256 back-to-back 128-token jobs, n = 1
-     - ROWS=8
-     - 0.648
-     - 0.75
-     - ``perf_short_jobs_n1``
-   * - the same, with whole bursts on the R channel
-     - ROWS=8
-     - 0.591
-     - 0.75
-     - ``perf_short_jobs_n1_whole``
-   * - 256 back-to-back 128-token jobs, n = 4
-     - ROWS=32
-     - 0.345
-     - 0.75
-     - ``perf_short_jobs_n4``
-
-The decode batch is nearly unchanged from the fetch path alone, because one
-appended token per job is a small part of its long contexts. Its append account
-shows one or two slots taken in 95% of the cycles and no cycle in which the
-scheduler waited for a slot.
-
-An append job holds an append slot from the grant of its first partition, and the
-scheduler grants no such partition while the four slots are taken. While a slot
-was held until the job's ``job_end``, ``perf_short_jobs_n1`` measured 0.604
-tokens per cycle (ROWS=8 build). The append account was added with the change,
-so it has no figures for that design. The table gives it for the slot freed at the V pull of the
-last appended token, a step that was measured and not kept, and for the slot
-freed at its K, as built.
-
-.. list-table:: Append account of ``perf_short_jobs_n1``, ROWS=8 build
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Figure
-     - freed at the last V pull
-     - freed at the last K
-   * - slot lifetime, cycles
-     - 776.4
-     - 769.9
-   * - bound, 4 x 128 / lifetime
-     - 0.659
-     - 0.665
-   * - measured rate
-     - 0.645
-     - 0.648
-   * - cycles with all four slots taken
-     - 97.7%
-     - 96.1%
-   * - cycles the scheduler held a partition for a slot
-     - 10.0%
-     - 0
-   * - first appended token ready, cycles after the take
-     - 400.0
-     - 394.9
-   * - merge first asks for it, cycles after the take
-     - 752.4
-     - 768.9
-   * - jobs in which the merge waited for the token
-     - 0 of 256
-     - 0 of 256
-
-The measured rate is within 0.02 of the bound in both runs. Freed at the last K,
-the slot lives exactly as long as the partition does in the fetch path, because the
-job's appended token is the last token of its single partition. The four append
-slots and the ``FETCH_SLOTS`` partitions of the fetch path then bound the rate
-alike, and the scheduler no longer waits for an append slot. Freed at the V pull,
-the slot outlived the fetch slot by the distance from the K to the V pull, and
-the scheduler waited for it in 10% of the cycles.
-
-The test ``append_overlap_five_jobs`` of ``make test`` (16 sequences, one
-128-token append job each) shows the same limit. The scheduler never waited for
-an append slot, but the fifth job's first partition was issued only when the first
-job's partition left the fetch path, and its source read is sent after its
-block-table read and its reservation. That read reached the port at cycle 1141,
-after the first job's first output beat at cycle 913, so at most four jobs had
-their source read before any of them wrote output.
-
-No job waited for its appended token: the token is ready about 370 cycles before
-the merge reaches it. The block-table and tail scale-pair reads of the append path
-are therefore off the critical path, and taking the tail entry and scale pair from
-the walker would not raise the rate. The idle R-channel cycles of this run are
-45% in state 1 (no slot) and 27% in state 4 (scale wait). A partition spends
-about 770 cycles in the fetch path against the 683 that 0.75 tokens per cycle
-allows with four partitions of 128 tokens, so the rate is now set by how long the
-walker, the scale reads and the reorder slots keep a short partition in the fetch
-path. With n = 4, 45% of the idle cycles of the 128-token jobs wait for query and
-drain credits and 39% for reorder slots.
-
-Translation ahead of the fetch path
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The release of partitions to the walker ahead of their grant was measured on the
-ROWS=8 build with the same tests and seeds. The figures before the change are the
-runs of the design described above, repeated on this build.
-
-.. list-table:: ``perf_short_jobs_n1`` and ``perf_short_jobs_n1_whole``, ROWS=8 build
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Figure
-     - interleaved, before
-     - interleaved, after
-     - whole bursts, before
-     - whole bursts, after
-   * - read rate, tokens per cycle
-     - 0.648
-     - 0.648
-     - 0.591
-     - 0.594
-   * - idle R-channel cycles, all ports
-     - 41,327
-     - 41,254
-     - 60,362
-     - 59,295
-   * - idle, 0 issuing
-     - 6,909
-     - 9,057
-     - 9,598
-     - 12,826
-   * - idle, 1 no slot
-     - 18,794
-     - 20,634
-     - 26,099
-     - 28,852
-   * - idle, 2 meta limit
-     - 527
-     - 487
-     - 156
-     - 324
-   * - idle, 3 no block
-     - 1,946
-     - 343
-     - 3,075
-     - 556
-   * - idle, 4 scale wait
-     - 11,061
-     - 8,407
-     - 18,959
-     - 14,873
-   * - idle, 6 no partition
-     - 2,090
-     - 2,318
-     - 2,475
-     - 1,856
-   * - idle, 8 no grant
-     - (no such state)
-     - 8
-     - (no such state)
-     - 8
-   * - append slot lifetime, cycles
-     - 769.9
-     - 768.9
-     - 843.6
-     - 840.6
-
-States 5 (credit) and 7 (tracker) had no idle cycle in any of the four runs.
-
-The change does not raise the rate. It moves idle cycles from waiting for a block
-record and for scale pairs to waiting for reorder slots, and the partitions still
-spend about 770 cycles in the fetch path. The four fetch slots do not bind: in
-only 8 idle cycles of each run was the walker's next record held for its grant.
-``FETCH_SLOTS`` was therefore not raised.
-
-The walker monitor of ``dv/sva/bza_fetch_account.sv`` explains why reading ahead
-does not help. Its figures, from the runs after the change, are printed by every
-perf test.
-
-.. list-table:: Walker and metadata figures after the change, ROWS=8 build
-   :header-rows: 1
-   :widths: 60 20 20
-
-   * - Figure
-     - interleaved
-     - whole bursts
-   * - grants whose first entry had its scale pair, was waiting for it, was not
-       yet translated
-     - 0, 128, 128
-     - 0, 130, 126
-   * - first record of a partition, cycles after its grant
-     - 261.0
-     - 289.1
-   * - scale-pair read, cycles from its request to its answer
-     - 188.0
-     - 210.0
-   * - cycles with the pending buffer full
-     - 92.5%
-     - 93.4%
-   * - cycles with all 16 metadata slots of the hub busy
-     - 88.8%
-     - 90.3%
-   * - slots holding answered data that waits for its requester's order
-     - 4.89
-     - 4.77
-   * - cycles in which the next scale-pair read waits for a free slot
-     - 86.1%
-     - 87.6%
-
-The pending buffer is full almost all the time. About half of it holds records of
-granted partitions that wait for reorder slots, and the rest holds taken records
-whose scale pairs have not returned. Translation therefore runs ahead by less
-than a partition, and a partition's first record leaves about 260 cycles after its
-grant, behind the records of the partitions before it.
-
-The scale pairs are late because the hub's metadata slots are full. A 128-token job
-with n = 1 sends about 16.8 metadata bursts: eight scale pairs, four or five Q
-bursts, the table line, the source token, the append path's table entry and tail
-scale pair, and its share of the descriptor bursts. The hub has four slots per
-port (the specification's limit of four metadata bursts outstanding), and a slot
-stays busy until its requester has read the answer in request order, so about
-five slots at a time hold data that has already returned. At 0.648 tokens per
-cycle the jobs send 0.085 bursts per cycle, and with about 15.8 slots busy the
-mean slot lifetime is about 185 cycles against a mean memory latency of 108. The
-16 slots then carry 0.66 tokens per cycle, the measured rate. At 0.75 tokens per
-cycle a slot would have to be freed within 163 cycles of its issue on average.
-The scale-pair requester is the largest user, with about half of the bursts, and
-it waits for a free slot in 86% of the cycles.
-
-The next largest cause of idle cycles is therefore not in the walker. The reorder
-slots fill because the merge waits for late scale pairs and for late KV data in
-token order, and the scale pairs are late because the metadata slots are held
-through the in-order read-out of their answers. Reading ahead further cannot help
-while the metadata slots are the limit, so the walker's ``PEND_DEPTH`` and
-``RELEASE_AHEAD`` were left as designed. Freeing a metadata slot at its burst's
-last beat, rather than at its read-out, is a change of the metadata hub.
-
-With four query tokens the short jobs are set by Q loading. The test
-``perf_short_jobs_n4_64`` runs 64 jobs of the ``perf_short_jobs_n4`` workload on
-the ROWS=32 build, and its query account is given below. With 8-beat Q bursts and
-a shadow copy that began only once the whole set was staged, the test read 0.347
-tokens per cycle, one partition every 357 cycles. Every idle cycle of state 5
-waited for a query credit and none for a drain credit. The loader reads at most two
-partitions ahead of its retirement, so a partition waited 575 cycles from intake to
-its first Q request. Its 17 bursts, on all four ports alike, then took 318 cycles
-to leave the loader, with 9.2 Q bursts in flight on average and 17 at most. Each
-burst holds one of the port's four metadata response regions until its beats are
-read out, whatever its length. The last beat came 206 cycles after the last
-request and the copy took 129 cycles more, so the query credit came 654 cycles
-after the first request. The copy stage waited for Q reads in 51.5% of the cycles
-and for the shadow set in 0.1%. The first token followed the commit by 2 cycles,
-the merge sent the 128 tokens in 127 cycles and the drain set was freed 165
-cycles after the final token.
-
-The query loader now reads Q in bursts of up to 32 beats (about five per 32-row
-set, spread over the four ports) and copies each beat into the shadow set as soon
-as it is staged, so the copy overlaps the Q reads and starts before the last beat
-is in. The same test then reads 0.490 tokens per cycle, one partition every 253
-cycles. Idle cycles in state 5 fell from 17,168 to 908 (805 waiting for query
-credit, 103 for drain credit), and the copy stage now waits for the shadow set in
-23.9% of the cycles against 20.4% for Q reads. The idle cycles are now mostly
-state 1 (6,094) and state 4 (4,159, none before). The drain set is freed 165 to
-168 cycles after a partition's final token in both runs, close to the 171 cycles
-per partition that 0.75 tokens per cycle allows, so drain credit will bind near the
-target. ``perf_short_jobs_n4`` and its whole-burst run were run again after this
-change (see Measured rates).
-
-.. list-table:: Query account of ``perf_short_jobs_n4_64``, mean cycles per partition
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Step
-     - 8-beat bursts, copy after staging
-     - 32-beat bursts, copy on arrival
-   * - intake to first Q request
-     - 575.2
-     - 203.4
-   * - first to last Q request
-     - 317.7
-     - 88.0
-   * - last Q request to all Q beats in
-     - 206.3
-     - 346.0
-   * - all Q beats in to copy start
-     - 1.0
-     - -118.6
-   * - copy start to commit
-     - 129.0
-     - 163.0
-   * - commit to first token
-     - 2.0
-     - 65.7
-   * - first to final token
-     - 127.0
-     - 205.4
-   * - final token to drain free
-     - 164.5
-     - 167.5
-   * - read rate, tokens per cycle
-     - 0.347
-     - 0.490
-
-Metadata IDs freed at the last beat
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The hub now frees a burst's ID at its last beat and keeps the answer in a response
-region until the requester reads it (see Burst slots and response regions). The
-change was measured with the tests of ``make perf`` below, each run alone on the
-ROWS=8 build with its fixed seed. The figures before the change are runs of the RTL
-that it was made on, which already reads Q in whole bursts and issues a reorder
-slot's next burst only when the slot is idle, so they differ from the tables above.
-
-.. list-table:: Read rate and idle R-channel cycles of all ports by fetch state, ROWS=8 build
-   :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
-
-   * - Figure
-     - ``perf_short_jobs_n1``, before
-     - after
-     - ``perf_short_jobs_n1_whole``, before
-     - after
-     - ``perf_decode_batch_n1``, before
-     - after
-   * - read rate, tokens per cycle
-     - 0.703
-     - 0.710
-     - 0.662
-     - 0.752
-     - 0.772
-     - 0.773
-   * - cycles
-     - 46,274
-     - 45,803
-     - 49,079
-     - 43,211
-     - 1,437,571
-     - 1,434,525
-   * - idle cycles
-     - 25,760
-     - 23,855
-     - 36,790
-     - 13,318
-     - 679,364
-     - 667,546
-   * - idle, 0 issuing
-     - 4,588
-     - 4,528
-     - 6,819
-     - 2,012
-     - 85,804
-     - 84,397
-   * - idle, 1 no slot
-     - 16,496
-     - 15,487
-     - 19,805
-     - 7,044
-     - 580,143
-     - 571,191
-   * - idle, 2 meta limit
-     - 724
-     - 930
-     - 433
-     - 1,481
-     - 6,386
-     - 5,378
-   * - idle, 3 no block
-     - 302
-     - 300
-     - 324
-     - 328
-     - 328
-     - 326
-   * - idle, 4 scale wait
-     - 1,095
-     - 0
-     - 6,926
-     - 88
-     - 139
-     - 0
-   * - idle, 5 credit
-     - 289
-     - 0
-     - 0
-     - 54
-     - 362
-     - 105
-   * - idle, 6 no partition
-     - 2,258
-     - 2,602
-     - 2,475
-     - 2,238
-     - 6,194
-     - 6,141
-   * - idle, 8 no grant
-     - 8
-     - 8
-     - 8
-     - 73
-     - 8
-     - 8
-   * - append slot lifetime, cycles
-     - 708.8
-     - 700.4
-     - 753.0
-     - 664.1
-     - 34,837.1
-     - 34,755.9
-   * - cycles the scheduler held a partition for an append slot
-     - 1.1%
-     - 0.1%
-     - 2.6%
-     - 48.8%
-     - 0
-     - 0
-
-State 7 (tracker) had no idle cycle in any of the six runs. The walker monitor of
-``dv/sva/bza_fetch_account.sv`` now reports the hub's IDs and regions apart. Before
-the change an ID was held until its answer was read, so its figures for IDs include
-the answers that waited.
-
-.. list-table:: Hub and walker figures, ROWS=8 build
-   :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
-
-   * - Figure
-     - ``perf_short_jobs_n1``, before
-     - after
-     - ``perf_short_jobs_n1_whole``, before
-     - after
-     - ``perf_decode_batch_n1``, before
-     - after
-   * - cycles with all 16 metadata IDs busy
-     - 85.1%
-     - 4.2%
-     - 88.9%
-     - 66.5%
-     - 3.3%
-     - 0.0%
-   * - IDs busy, mean
-     - (not reported)
-     - 10.90
-     - (not reported)
-     - 14.79
-     - (not reported)
-     - 6.41
-   * - answers waiting for their requester's order, mean
-     - 4.89
-     - 4.78
-     - 4.83
-     - 5.18
-     - 3.91
-     - 3.89
-   * - regions busy, mean, and cycles with all 32 busy
-     - (no regions)
-     - 15.68, 0.0%
-     - (no regions)
-     - 19.97, 0.0%
-     - (no regions)
-     - 10.30, 0.0%
-   * - port cycles out of regions with an ID free
-     - (no regions)
-     - 0.05%
-     - (no regions)
-     - 1.02%
-     - (no regions)
-     - 0.00%
-   * - cycles in which the next scale-pair read waits for a port
-     - 83.1%
-     - 1.9%
-     - 86.4%
-     - 59.2%
-     - 1.8%
-     - 0.0%
-   * - scale-pair read, cycles from its request to its answer
-     - 197.3
-     - 156.3
-     - 218.7
-     - 235.7
-     - 147.9
-     - 146.9
-   * - grants whose first entry had its scale pair, was waiting for it, was not
-       yet translated
-     - 8, 244, 4
-     - 250, 2, 4
-     - 0, 252, 4
-     - 227, 25, 4
-     - 0, 0, 304
-     - 0, 0, 304
-   * - first record of a partition, cycles after its grant
-     - 242.2
-     - 240.5
-     - 248.1
-     - 134.1
-     - 13,791.9
-     - 13,766.1
-   * - cycles with the pending buffer full
-     - 91.6%
-     - 91.6%
-     - 91.7%
-     - 68.6%
-     - 95.0%
-     - 95.0%
-
-Answers that wait for their requester's order no longer hold IDs. About five of
-them are in the regions at a time, as they were in the slots before, and a port ran
-out of regions while it had a free ID in at most 1.02% of its cycles. The 32 regions
-were never all busy. Eight regions per port are therefore enough for these runs.
-
-With whole bursts the rate rises from 0.662 to 0.752, above the 0.75 target for
-this seed. Nearly every grant now finds its first scale pair read, and the first
-record of a partition leaves 134 cycles after its grant instead of 248. The IDs are
-now busy with bursts in flight, 14.8 of 16 on average, so the specification's 4
-metadata bursts per port limit the metadata reads in this run, and KV bursts wait
-for a port's 8 outstanding bursts more often (state 2). The append slots bind next.
-Each lives 664 cycles, which bounds the rate at 4 x 127 / 664 = 0.765, and the
-scheduler holds a first partition for a free append slot in 48.8% of the cycles.
-
-With interleaved returns the scale-wait cycles are gone and 250 of the 256 grants
-find their first scale pair read, but the rate rises only from 0.703 to 0.710.
-Two thirds of the idle cycles are still in state 1, as before the change, and most
-of them turned out to wait for the block queue (see Block queue). The pending buffer
-is full in 91.6% of the cycles with records of granted partitions that wait for the
-KV burst issue, so the first record still leaves 240 cycles after its grant. A
-block keeps its reorder slots and its queue entry until its final token has been
-sent, in order. With interleaved returns the bursts of a port share its R channel
-beat by beat, so each burst completes several transfer times after its first beat,
-and blocks are held longer than with whole bursts. The decode batch did not wait for
-the hub before the change (all IDs busy in 3.3% of its cycles) and reads at the same
-rate after it.
-
-Block queue
-~~~~~~~~~~~
-
-State 9 of the fetch account was added after the change above, to split the cycles
-of state 1 in which the block queue of the KV burst issue is full from those in
-which the reorder slots are taken. The queue then held 16 entries. A memory block
-holds its entry and a reorder slot on each port of its pair from its issue until its
-final token has been sent, but the bypass record of every append job, and the
-closing record of a killed or faulted partition, take an entry without a slot. In
-``perf_short_jobs_n1``, 13,883 of the 15,487 idle cycles of state 1 had the block
-queue full, so the queue and not the slots was the largest cause of idle cycles.
-``BLOCK_QUEUE_DEPTH`` is now ``NUM_PORTS`` x ``REORDER_SLOTS`` (32), one entry per
-reorder slot, and the token merge's queue of scale pairs, which the block queue
-bounds, has the same depth. The runs below used the same tests, seeds and build.
-
-.. list-table:: Block queue of 16 and of 32 entries, ROWS=8 build
-   :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
-
-   * - Figure
-     - ``perf_short_jobs_n1``, 16
-     - 32
-     - ``perf_short_jobs_n1_whole``, 16
-     - 32
-     - ``perf_decode_batch_n1``, 16
-     - 32
-   * - read rate, tokens per cycle
-     - 0.710
-     - 0.732
-     - 0.752
-     - 0.748
-     - 0.773
-     - 0.773
-   * - idle cycles
-     - 23,855
-     - 18,403
-     - 13,318
-     - 14,257
-     - 667,546
-     - 669,601
-   * - idle, 0 issuing
-     - 4,528
-     - 1,973
-     - 2,012
-     - 1,444
-     - 84,397
-     - 84,369
-   * - idle, 1 no slot
-     - 1,604
-     - 12,863
-     - 608
-     - 7,528
-     - 529,382
-     - 573,011
-   * - idle, 2 meta limit
-     - 930
-     - 1,125
-     - 1,481
-     - 1,783
-     - 5,378
-     - 5,310
-   * - idle, 3 no block
-     - 300
-     - 300
-     - 328
-     - 324
-     - 326
-     - 326
-   * - idle, 4 scale wait
-     - 0
-     - 0
-     - 88
-     - 91
-     - 0
-     - 0
-   * - idle, 5 credit
-     - 0
-     - 22
-     - 54
-     - 206
-     - 105
-     - 218
-   * - idle, 6 no partition
-     - 2,602
-     - 2,112
-     - 2,238
-     - 2,662
-     - 6,141
-     - 6,359
-   * - idle, 8 no grant
-     - 8
-     - 8
-     - 73
-     - 219
-     - 8
-     - 8
-   * - idle, 9 queue full
-     - 13,883
-     - 0
-     - 6,436
-     - 0
-     - 41,809
-     - 0
-   * - first record of a partition, cycles after its grant
-     - 240.5
-     - 211.1
-     - 134.1
-     - 143.7
-     - 13,766.1
-     - 13,772.4
-   * - append slot lifetime, cycles, and the bound 4 x 127 / lifetime
-     - 700.4, 0.725
-     - 680.3, 0.747
-     - 664.1, 0.765
-     - 666.6, 0.762
-     - (long jobs)
-     - (long jobs)
-   * - cycles the scheduler held a partition for an append slot
-     - 0.1%
-     - 0.5%
-     - 48.8%
-     - 37.4%
-     - 0
-     - 0
-   * - cycles with all 16 metadata IDs busy
-     - 4.2%
-     - 9.3%
-     - 66.5%
-     - 68.6%
-     - 0.0%
-     - 0.0%
-
-State 7 (tracker) had no idle cycle in any of these runs. The runs with 16 entries
-are the runs after the hub change above, repeated with state 9 in the account, and
-their rates and cycles are the same.
-
-With interleaved returns the rate rises from 0.710 to 0.732, and the idle cycles now
-wait for reorder slots (state 1), for which the queue used to fill first. The append
-slots live 680 cycles and bound the rate at 0.747, so they are the next limit after
-the reorder slots. With whole bursts the rate falls from 0.752 to 0.748. That run was
-already held by the append slots (bound 0.765, and the scheduler waited for a slot in
-48.8% of the cycles), and a deeper queue cannot raise it. The decode batch reads at
-the same rate (0.773), and the idle cycles in which its queue was full now wait for
-reorder slots.
+without a batch record is 13,355 cycles, within the test's limit of 20,000.
 
 Timing
 ~~~~~~
