@@ -33,8 +33,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 ## Features
 
-- AXI4-Lite register file with the full register map of `doc/interface.rst`,
-  C header in `sw/bza_regs.h`.
+- AXI4-Lite register file with the full register map of the Interface
+  specification, and a C header in `sw/bza_regs.h`.
 - Descriptor ring with doorbell and burst fetch, 64-entry job table, completion
   ring with phase bit, records of one sequence in descriptor order, interrupt
   coalescing by count and by timer, abort, counters and first-error log.
@@ -46,19 +46,18 @@ ring    | job queue   |<--end---|           |            | walker     |
   sent as bypass records, and table and scale faults that end the job.
 - Four read ports with KV and metadata queues (KV guaranteed 4 of 8 bursts), a
   metadata hub that spreads every stream over the ports, write-tracker checks of
-  every checked read and KV burst before its port queue, 256-beat reorder buffers
-  per port, whose slots take their next burst only once the old rows are read, so
-  no R channel ever waits, and
-  token-ordered K and V streams with credits that take appended tokens from the
-  bypass port. Read errors, faults and aborts end the partition with a kill token.
+  every checked read and KV burst before its port queue, and 256-beat reorder
+  buffers per port. A reorder slot takes its next burst only once its old rows are
+  read, so no R channel ever waits. K and V leave in token order with credits, and
+  appended tokens come from the bypass port. Read errors, faults and aborts end the
+  partition with a kill token.
 - Append path: block-table and source reads, page scales of opened pages
-  (amax/448, floored to 2^-126), tail-page scale reads that wait for an older
-  job's scale write, exact E4M3 quantization with saturation counts, K, V and
-  scale writes, and a bypass buffer of four slots, each freed once the token merge
+  (amax/448, floored to 2^-126), tail-page scale reads that wait for an older job's
+  scale write, exact E4M3 quantization with saturation counts, K, V and scale
+  writes, and a bypass buffer of four slots. A slot is freed once the token merge
   has taken the K of the job's last appended token and the job's reads and writes
-  are answered. A 16-entry pending-write
-  tracker of address ranges holds younger jobs' reads of lines that are still
-  being written.
+  are answered. A 16-entry pending-write tracker of address ranges holds younger
+  jobs' reads of lines that are still being written.
 - Query loader with double-buffered Q and the pre-scale factor.
 - Score array (32 x 128 BF16 x E4M3 products per cycle, carry-save trees and a
   Han-Carlson adder), online softmax with an integer reference maximum and a
@@ -66,7 +65,7 @@ ring    | job queue   |<--end---|           |            | walker     |
   accumulators with a drain register set.
 - Write-back with exactly rounded BF16 division, log-sum-exp and FP64 scratch
   partials, behind a write arbiter, and a partition combiner that runs beside the
-  drain path: split jobs wait in a ready list and a 4-entry combine queue, and the
+  drain path. Split jobs wait in a ready list and a 4-entry combine queue. The
   combiner reads scratch on its own read path to every port into reserved buffer
   space, merges two beats per cycle, and serves the four entries in turns of whole
   rows, so a short combine does not wait for a long one.
@@ -75,79 +74,56 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list, both builds | 140 of 141 pass; `append_overlap_five_jobs` fails as a known issue | all | `make test` |
-| unit testbenches | 11 of 11 pass; the throughput scenarios of `tb_fetch` at 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens (floors 0.95, 0.85 and 0.90) | all | `make unit` |
-| soak, `dv/tests/cases/soak.list` (80 lines) | on the present RTL: 54 lines decided, all pass (the 40 ROWS=8 lines and ROWS=32 seeds 1 to 14); ROWS=32 seeds 15 to 40 not decided. On the RTL of commit 4247796: 80 lines run, 80 pass | all | `make soak` (the present RTL in part of its list, 4247796 in three runs, below) |
+| top-level tests, CI list, both builds | 140 of 141 pass, `append_overlap_five_jobs` fails as a known issue | all pass | `make test` |
+| unit testbenches | 11 of 11 pass. The throughput scenarios of `tb_fetch` read 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens | all pass, with floors of 0.95, 0.85 and 0.90 | `make unit` |
+| soak, `dv/tests/cases/soak.list` (80 lines) | 54 lines decided, all pass (the 40 ROWS=8 lines and ROWS=32 seeds 1 to 14). ROWS=32 seeds 15 to 40 not decided | all 80 pass | `make soak` |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
-| the same proofs with `abc pdr`, progress bound narrowed to 63 cycles | all four proved, the tracker with 8 read checks and not rerun | proved | `make formal-pdr` |
+| the same proofs with `abc pdr`, progress bound of 63 cycles | all four proved. The two tracker proofs were run with 8 read checks on an earlier RTL and not retaken | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
-| numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp; split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
+| numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp, split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
-| row maximum moving mid-page, before the metadata hub change | 3514 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.773 tokens per cycle; 0.772 before the metadata hub change | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.849 tokens per cycle; 0.839 before the metadata hub change | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
-| decode batch, n = 4, ROWS=32 build | 0.754 tokens per cycle; 0.755 before the metadata hub change | 0.90 | `perf_decode_batch_n4` in `make perf` |
-| decode batch, n = 4, whole-burst returns, ROWS=32 build, before the metadata hub change | 0.805 tokens per cycle | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.732 tokens per cycle; 0.703 before the metadata hub change | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle; 0.662 before the metadata hub change | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.590 tokens per cycle; 0.497 before the metadata hub change | 0.75 | `perf_short_jobs_n4` in `make perf` |
-| 64 jobs of 128 tokens, n = 4, ROWS=32 build, before the metadata hub change | 0.487 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.611 tokens per cycle; 0.494 before the metadata hub change | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
+| row maximum moving mid-page | 3,514 cycles with and without the move, measured on an earlier RTL, not retaken | no bubble | `perf_moving_max` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.773 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.849 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
+| decode batch, n = 4, ROWS=32 build | 0.754 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| decode batch, n = 4, whole-burst returns, ROWS=32 build | 0.805 tokens per cycle, measured on an earlier RTL, not retaken | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.732 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.590 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.611 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
+| 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle, measured on an earlier RTL, not retaken | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.750 beats per cycle with interleaved returns, 1.811 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.778 beats per cycle interleaved (seed 1), 1.875 and 1.881 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
 | a combine of 2 partitions and 8 rows started beside one of 60 partitions and 32 rows, combiner's testbench | 1,092 cycles against 19,249 for the long combine (seed 1), 1,045 and 1,030 whole-burst (seeds 7 and 3) | ends first, in under a quarter of the long combine's time | `make unit-comb`, `tb_comb +whole` |
 | a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.970 beats per cycle, batch KV reads meanwhile at 0.603 tokens per cycle, 59 batch records during the combine, longest stretch without one 2,627 cycles | progress | `combine_beside_decode_short` in `make test` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | 0.703 tokens per cycle beside the combine against 0.774 alone (90.8%); 9 batch records during the combine, longest stretch without one 13,355 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
+| decode batch beside a job of 120 partitions and 32 rows that combines | 0.703 tokens per cycle beside the combine against 0.774 alone (90.8%), 9 batch records during the combine, longest stretch without one 13,355 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants M01 to M36, 32 rows since the combine rewrite removed the lines of M15 and M22 to M24 | 29 killed (M11 by `unit-qload`, M18 by the hub checker's round-robin assertion), 3 proved equivalent by eqy (M13, M25, M27), none waived | at most 2 waived in the whole table | `make mutants` |
-| line and branch coverage of `rtl/` | lines 99.9% (1365 of 1367), branches 99.3% (1611 of 1622), 34 of 34 cover points; ROWS=8 and ROWS=32 builds | 90%, every cover point | `make coverage` in `make ci` |
+| mutants M01 to M36, 32 rows (M15 and M22 to M24 left the table because their lines are gone) | 29 killed (M11 by `unit-qload`, M18 by the hub checker's round-robin assertion), 3 proved equivalent by eqy (M13, M25, M27), none waived | at most 2 waived in the whole table | `make mutants` |
+| line and branch coverage of `rtl/`, ROWS=8 and ROWS=32 builds | lines 99.9% (1365 of 1367), branches 99.3% (1611 of 1622), 34 of 34 cover points | 90%, every cover point | `make coverage` |
 
-The throughput runs use the memory model of `doc/interface.rst` (latency 50 to 167
-cycles, RVALID withheld in 10% of cycles on each port), with the append flag set as
-the targets require, so every job writes its appended token and takes it by bypass.
-Each runs under both return policies of that model: beats of different bursts
-interleaved on the R channel, and whole bursts back to back (the `_whole` tests).
-At n = 4 the Q, source and other metadata reads of a 128-token job leave a ceiling
-of 0.67 tokens per cycle under the memory model, below the 0.75 target.
-The rates count the KV tokens read from memory. Each perf test prints the read-port
-account of `doc/microarchitecture.rst` (Performance).
+The throughput runs use the memory model of the Interface specification (latency
+50 to 167 cycles, RVALID withheld in 10% of cycles on each port), with the append
+flag set as the targets require, so every job writes its appended token and takes
+it by bypass. Each runs under both return policies of that model: beats of
+different bursts interleaved on the R channel, and whole bursts back to back (the
+`_whole` tests). The rates count the KV tokens read from memory. Every perf test
+prints its read-port account, and Microarchitecture, Performance gives the account
+of each run and the bounds that explain each missed target.
 
-On the present RTL the soak list was run in part, from a harness built from the same
-RTL and tests: the 40 ROWS=8 lines three at a time, all passing, then the ROWS=32 lines
-two at a time under the one-hour limit, of which seeds 1 to 14 passed and the rest
-were still running or not started when these figures were taken. The other soak
-figures come from three runs on the same RTL (commit 4247796, before the fix of
-drained values below 2^-1022 in the write-back converter). A `make soak` run decided 66 lines, and of those only
-seed 16 on ROWS=32 failed. ROWS=32 seeds 23 and 28 to 40 were then run on their own
-list, two at a time under the one-hour limit of `make soak`, and all 14 passed in 24
-to 3,147 s at a load average of 10 to 24. Both runs used the harness from before the
-scoreboard took either outcome of an append whose job fails, and only seed 16 has
-been rerun on the present one. In seed 16 on ROWS=32, job 27 (sequence 19, length
-23, n = 3) had its Q read issued in cycle 914,228 and took the planted error in cycle
-914,349. Its source was never read and none of its append writes was issued. No port
-event of the job shows a reservation before the error, because the table line of its
-appended positions was also read by older jobs of the sequence, which were pending
-until cycle 991,248. Its record (READ_ERROR, not committed, no saturation) is
-therefore that of an append that failed with its job before reserving, which
-`doc/interface.rst` (Appends) allows. The scoreboard now accepts that outcome and
-checks it (`dv/tb/README.rst`), and seed 16 passes on both builds, ROWS=8 in 279 s
-and ROWS=32 in 4,533 s, run without the limit at a load average of 12 to 20.
-`append_query_error_early` and `append_query_error_late` place such an error before
-the append's table line returns and after its first write, and pass on both builds.
+## Synthesis and layout
 
-Synthesis uses the stock OpenROAD flow for ASAP7 (Yosys with slang, RVT cells)
-and times each netlist before placement at the slow corner, 3.0 ns clock, on data
-pins only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV and
-score arrays and the top are built with their rows as black boxes that carry a
-timing model of the row's own build, so paths into and out of the rows are timed,
-and their full-size counts add the row build once per row (`doc/synthesis.rst`).
-Every build below except the flat top is one target of `make synth`, and no build
-below has a path with negative slack. The write-back build took 1 hour 35 minutes at
-a peak of 3.2 GB, before the converter's flush of values below 2^-1022. The top has not been synthesized at 32 rows (see Known issues).
+Synthesis uses the stock OpenROAD flow for ASAP7 (Yosys with slang, RVT cells) and
+times each netlist before placement at the slow corner, 3.0 ns clock, on data pins
+only. RAM wrappers over 4,096 bits are 128 x 64 fakeregfile macros. The PV and score
+arrays and the top are built with their rows as black boxes that carry a timing
+model of the row's own build, so paths into and out of the rows are timed, and their
+full-size counts add the row build once per row (Synthesis, Row boxes). Every build
+below except the flat top is one target of `make synth`, and no build below has a
+path with negative slack. Only setup is checked before placement.
 
 | Build | Cells | Area (um2) | Macros | Worst slack at 3.0 ns | Measured by |
 |---|---|---|---|---|---|
@@ -155,42 +131,53 @@ a peak of 3.2 GB, before the converter's flush of values below 2^-1022. The top 
 | score row `bza_score_row` | 177,226 | 21,046 | 0 | +1.34 ns | `make synth-score_row` |
 | PV array `bza_pv`, 32 rows, rows boxed | 84,704 + 32 rows = 22,306,560 | 2,443,129 | 0 | +1.51 ns | `make synth-pv` |
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
-| query loader `bza_qload`, 32 rows | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
+| query loader `bza_qload`, 32 rows, on an earlier RTL, not retaken | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
-| write-back `bza_wb`, 32 rows | 941,218 | 135,339 | 67 | +0.99 ns | `make synth-wb` |
+| write-back `bza_wb`, 32 rows, on an earlier RTL without the converter's flush of values below 2^-1022, not retaken | 941,218 | 135,339 | 67 | +0.99 ns | `make synth-wb` |
 | fetch `bza_fetch` | 160,897 | 57,411 | 128 | +0.74 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
 | walker `bza_walker` | 88,707 | 14,227 | 8 | +1.16 ns | `make synth-walk` |
 | append path `bza_append` | 390,986 | 50,772 | 8 | +0.73 ns | `make synth-append` |
 | write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
-| top `bza_top`, 2 rows, rows boxed | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
-| top `bza_top`, 2 rows, flat | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
+| top `bza_top`, 2 rows, rows boxed, on an earlier RTL, not retaken | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
+| top `bza_top`, 2 rows, flat, on an earlier RTL, not retaken | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
 | every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,241,315 | 3,576,848 | 227 | | sum of the unit rows above |
 
-Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set of
-constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of 0.6 ns
-and 50 ps, referenced to a flop's clock pin), and times each routed build at the slow
-(WC) and fast (BC) corners (`doc/synthesis.rst`, Layout). Units over 40,000 cells are
-laid out as sub-modules or at reduced parameters. The builds routed so far, each with
-no unrouted net, no router DRC violation and no negative slack, are listed below. The
-flat top cannot be synthesized on this machine in a session, so the reset check from X
-runs on the routed netlists of the units instead (`make pnr-xreset-<build>`). Every
-valid, ready, busy and interrupt output of a build must be known after reset, and
-those of the builds that drive the top's ports must also be low in reset
-(`doc/synthesis.rst`, Netlist checks).
+The top has not been synthesized at 32 rows (see Known issues). The largest top
+synthesized is at 2 rows, boxed and flat, and the PV and score arrays are timed at
+32 rows through row models only.
+
+Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one set
+of constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of
+0.6 ns and 50 ps, referenced to a flop's clock pin), and times each routed build at
+the slow (WC) and fast (BC) corners (Synthesis, Layout). Referencing the port delays
+to a flop's clock pin assumes a clock tree balanced across units.
+
+Only the query loader is laid out whole. Every other unit is over about 40,000
+cells, which is more than the flow can route on this machine in a session, so it is
+laid out as its sub-modules, each with the parameters that its parent gives it, or
+at fewer lanes, ports or entries where the RTL has a parameter for that. The reduced
+builds are one of the four read ports and of the four reorder buffers, one of the
+two append dividers, one of the 32 append quantizer lanes, one softmax lane of 32
+(running sum, V-scale multiplier and exp2), one PV accumulator lane of the 128 in a
+row, the sign-count and dot-product trees of one score row, and the write tracker
+at 4 entries of 16. The builds routed so far are listed below, each with no unrouted
+net, no router DRC violation and no negative slack. Every valid, ready, busy and
+interrupt output of a build must be known after reset, and those of the builds that
+drive the top's ports must also be low in reset (Synthesis, Netlist checks).
 
 | Build | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Reset from X | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| query loader `bza_qload`, 32 rows | 15,107 | 6,146 | 16 | +1.384 ns | +0.049 ns | +1.691 ns | +0.014 ns | not run | `make pnr-qload` |
-| reorder buffer `bza_reorder`, one of four ports | 3,942 | 4,809 | 16 | +1.496 ns | +0.037 ns | +1.689 ns | +0.013 ns | not run | `make pnr-fetch-reorder` |
-| walker translation `bza_walk_xlate` | 7,882 | 863 | 0 | +1.138 ns | +0.089 ns | +1.497 ns | +0.049 ns | not run | `make pnr-walk-xlate` |
-| scheduler issue `bza_sched_issue` | 4,532 | 594 | 0 | +1.380 ns | +0.073 ns | +1.615 ns | +0.051 ns | not run | `make pnr-sched-issue` |
-| softmax running-sum lane `bza_acc_lane` | 3,117 | 339 | 0 | +1.483 ns | +0.050 ns | +1.991 ns | +0.052 ns | no control output | `make pnr-softmax-sum` |
+| query loader `bza_qload`, 32 rows, on an earlier RTL, not retaken | 15,107 | 6,146 | 16 | +1.384 ns | +0.049 ns | +1.691 ns | +0.014 ns | not run | `make pnr-qload` |
+| reorder buffer `bza_reorder`, one of four ports, on an earlier RTL, not retaken | 3,942 | 4,809 | 16 | +1.496 ns | +0.037 ns | +1.689 ns | +0.013 ns | not run | `make pnr-fetch-reorder` |
+| walker translation `bza_walk_xlate`, on an earlier RTL, not retaken | 7,882 | 863 | 0 | +1.138 ns | +0.089 ns | +1.497 ns | +0.049 ns | not run | `make pnr-walk-xlate` |
+| scheduler issue `bza_sched_issue`, on an earlier RTL, not retaken | 4,532 | 594 | 0 | +1.380 ns | +0.073 ns | +1.615 ns | +0.051 ns | not run | `make pnr-sched-issue` |
+| softmax running-sum lane `bza_acc_lane`, one of 32 | 3,117 | 339 | 0 | +1.483 ns | +0.050 ns | +1.991 ns | +0.052 ns | no control output | `make pnr-softmax-sum` |
 | append divider `bza_append_div`, one of two | 1,716 | 201 | 0 | +1.759 ns | +0.069 ns | +2.125 ns | +0.048 ns | not run | `make pnr-append-div` |
 | interrupt `bza_irq` | 820 | 91 | 0 | +1.652 ns | +0.073 ns | +1.732 ns | +0.054 ns | pass, 1 output | `make pnr-front-irq` |
 | append quantizer lane `bza_append_lane`, one of 32 | 2,360 | 275 | 0 | +1.201 ns | +0.101 ns | +1.840 ns | +0.050 ns | no control output | `make pnr-append-lane` |
-| read port `bza_rdport`, one of four | 3,246 | 448 | 0 | +1.475 ns | +0.066 ns | +1.638 ns | +0.051 ns | pass, 6 outputs | `make pnr-fetch-rdport` |
+| read port `bza_rdport`, one of four, on an earlier RTL, not retaken | 3,246 | 448 | 0 | +1.475 ns | +0.066 ns | +1.638 ns | +0.051 ns | pass, 6 outputs | `make pnr-fetch-rdport` |
 | counters and error log `bza_stats` | 3,114 | 393 | 0 | +1.761 ns | +0.065 ns | +2.131 ns | +0.049 ns | no control output | `make pnr-front-stats` |
 | completion writer `bza_cpl_writer` | 3,456 | 413 | 0 | +1.137 ns | +0.062 ns | +1.492 ns | +0.048 ns | pass, 4 outputs | `make pnr-front-cpl` |
 | register file `bza_regs` | 5,307 | 643 | 0 | +1.075 ns | +0.057 ns | +1.521 ns | +0.051 ns | pass, 8 outputs | `make pnr-front-regs` |
@@ -202,7 +189,7 @@ those of the builds that drive the top's ports must also be low in reset
 | scheduler grant queue `bza_sched_grant` | 15,466 | 2,181 | 0 | +1.339 ns | +0.068 ns | +1.672 ns | +0.052 ns | pass, 5 outputs | `make pnr-sched-grant` |
 | append source read `bza_append_read` | 18,638 | 2,100 | 0 | +0.161 ns | +0.074 ns | +1.057 ns | +0.046 ns | pass, 7 outputs | `make pnr-append-read` |
 
-## Layout
+## Source tree
 
 | Path | Contents |
 |---|---|
@@ -226,8 +213,7 @@ those of the builds that drive the top's ports must also be low in reset
 The test command is `make ci`, which runs `make lint`, `make elab`, `make test`,
 `make formal` and `make coverage`. It needs Verilator 5, slang, Yosys with
 `read_slang`, SymbiYosys with Yices, eqy, g++, ccache and Python 3 with NumPy and
-ml-dtypes. `.ci/run` installs what
-is missing and runs it.
+ml-dtypes. `.ci/run` installs what is missing and runs it.
 
 | Target | What it runs |
 |---|---|
@@ -260,6 +246,8 @@ beside the sub-makes, and every mutant and every eqy proof is one job of the poo
 proof runs up to two processes of its own). Each unit testbench stops with an error
 when the unit shows no progress for a bounded number of cycles. A mutant run that
 reaches the 900-second limit of the mutant script counts as a failure, not as a kill.
+A test that builds no model, such as `axi_mem_return_policies`, is marked in the
+harness log and left out of the coverage report.
 
 The C++ of the Verilator models is compiled through ccache, with the cache in
 `build/ccache`. A mutant's build waits for the unmutated model of its test, so that
@@ -267,145 +255,87 @@ it compiles only the files of the mutated module and takes the rest from the cac
 The eqy proof of a mutant that has one runs as its own job beside the mutant's build
 and test, and counts only if the test passes.
 
-| Run of `.ci/run` on a fresh clone, empty `HOME` | Result | Wall time |
+| `.ci/run` on a fresh clone, empty `HOME` | Wall time | Limit |
 |---|---|---|
-| before coverage was part of `make ci`: 8 cores, no other jobs | passed | 9 min 6 s |
-| before coverage was part of `make ci`: two cores (`taskset -c 0,1`, `JOBS=2`), no other jobs | passed | 29 min 51 s |
-| with coverage: 8 cores, other jobs at a load average of 6 to 17 | failed at the coverage report, see below | 25 min 28 s |
-| with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), every other process held off those cores | passed | 74 min 24 s |
-| with coverage: 8 cores, no other jobs, the same RTL without the 15 tests of queued jobs and combines | passed | 28 min 17 s |
-| with coverage: 8 cores, the present RTL and tests without `scale_extremes`, with a model compile and two short tests beside it (load average about 12) | passed | 34 min 27 s |
-| with coverage: 8 cores, the CI run of commit 270cf6b (other load on the machine not recorded) | passed | 19 min 37 s |
-| with coverage: two cores (`taskset -c 0,1`, `JOBS=2`), commit 270cf6b, other work on the remaining six cores | passed | 58 min 22 s |
-| with coverage: 8 cores, the present RTL and tests, with a soak, two perf runs and a long combine test beside it (load average 4 to 15) | passed | 29 min 0 s |
+| 8 cores | 19 min 37 s | 30 min |
+| two cores (`taskset -c 0,1`, `JOBS=2`) | 58 min 22 s | 90 min |
 
-The limits are 30 minutes on 8 cores and 90 minutes on two cores. Commit 270cf6b,
-which holds every combine test of the present list, took 19 min 37 s in its CI run on 8
-cores and 58 min 22 s on two cores. In the two-core run 129 top-level tests passed, the
-two listed known issues failed as listed, the 11 unit testbenches, the proofs and the
-coverage report passed, and 29 mutants were killed and 3 proved equivalent. Its earlier
-8-core run of 34 min 27 s had other work beside it. The combine tests at ROWS=32
-(`combine_n4_writes`, `combine_read_rate_whole` and the long combines, 5 to 7 minutes
-each) take most of the time added since the runs before them. In the first run with
-coverage every test, unit testbench, proof and mutant passed, and the coverage report
-refused the empty data file of `axi_mem_return_policies`, which builds no model. The
-harness now marks such a test in its log and the report leaves it out. That report,
-made again on the data of the same run, passed with the figures above. The two-core
-run was made after that fix, on the same tree, and passed with the same coverage
-figures. The idle 8-core run is the CI run of that tree. Coverage makes the
-tests 20 to 60% slower on one core, and the model compiles take about as long as
-before.
+Both times are those of the last clean run, on an earlier RTL that holds every
+combine test of the present list. The combine tests at ROWS=32 take 5 to 7 minutes
+each.
 
 ## Known issues
 
-- `soak_random` seed 16 on the ROWS=32 build took 4,533 s and 4,907 s in its two
-  latest runs on the loaded machine, over the one-hour limit of `make soak`, so a
-  `make soak` on a loaded machine reports it killed and leaves it undecided. Both
-  runs passed without the limit.
-- Sustained read rate misses both targets. The decode batch reaches 0.773 tokens per
-  cycle against 0.90 (0.849 with whole-burst returns). Most idle R-channel cycles then
-  have all 8 reorder slots of their port taken, by bursts in their memory latency or
-  by complete bursts that wait for in-order consumption or for their rows to be read,
-  and the 0.90 target also equals the whole port supply that the R-channel stalls
-  leave before any metadata is read. Back-to-back 128-token jobs reach 0.732 against
-  0.75 (0.748 with whole-burst returns). Since the metadata hub frees a burst's ID at
-  its last beat and the block queue of the KV burst issue holds 32 entries, their
-  idle cycles wait mostly for reorder slots, and the four append slots, held 680 and
-  667 cycles on average, bound the rate at 0.747 and 0.762 in the two runs (4 x 127
-  tokens read from memory per slot lifetime). At n = 4 the decode batch reaches 0.754
-  and the short jobs 0.590 (0.611 with whole-burst returns), and the Q and metadata
-  reads of a 128-token job leave a ceiling of 0.67 under the memory model. In the n = 4
-  short jobs with whole-burst returns the four append slots are all taken in 96% of
-  the cycles and bound the rate at 0.645. The decode batch at n = 4 with whole-burst
-  returns (0.805) was last measured before the metadata hub change. `doc/microarchitecture.rst`
-  (Performance) gives the account of each run. The perf tests are in
-  `dv/tests/cases/known_issues.list`.
-- The specification does not say whether `bready` is asserted in every cycle. The harness
-  counts every low `bready` cycle after reset as a warning. In the CI list `bready` is low
-  from reset to the first write and at times later while responses are still in their
-  latency, but never while `bvalid` is high.
-- The converter's flush of values below 2^-1022 came after the last `make synth-wb`
-  (+0.99 ns on the combiner with turns), and it has not been synthesized.
-- The combine entries are served in turns of whole rows, so that a short combine runs
-  beside a long one. With four long combines in the queue they all advance together,
-  and the first of them ends near 170,000 cycles instead of 43,500, with no entry free
-  meanwhile for a short split job (`doc/design_review.rst`, DR47). That case has no
-  test yet. The rules of DR48 (abort at a turn boundary, one end marker per entry,
-  limits for several combines together) are not yet written into the chapter.
-- Two findings on the metadata hub's response regions are open: no proof that a
-  requester's read always gets a region when two requesters hold their answers
-  (DR43), and no per-port guarantee of a metadata burst for the other readers while a
-  port's regions are held (DR44). The tests written for them pass.
-- A tail scale-pair read of the append path (requester 5 of the metadata hub) that the
-  write tracker holds is issued even after an older failed append of the sequence has
-  marked its job, because the hub exempts that requester from every kill. The read
-  then waits only for the failed append's reservations to be released, so it reads a
-  range that the failed append reserved, which `doc/interface.rst` (Appends) rules out
-  for a marked job. This was found by reading the RTL. No test shows it yet, and the
-  harness does not check for it.
-- `append_overlap_five_jobs` fails: at most four 128-token append jobs have their
-  source read before the first of them writes output. A fifth job enters the fetch
-  path only when the first leaves it (four fetch slots), and its block-table read and
+The failing tests below are also listed, each with its reason, in
+`dv/tests/cases/known_issues.list`.
+
+- The read rate misses both targets. The decode batch reads 0.773 tokens per cycle
+  against 0.90 (0.849 with whole-burst returns, 0.754 at n = 4), held by the reorder
+  slots against in-order consumption, and 0.90 is the whole port supply that the
+  R-channel stalls leave. The 128-token jobs read 0.732 against 0.75 (0.748 with
+  whole-burst returns), held by the reorder slots and the four append slots, and at
+  n = 4 they read 0.590 and 0.611 under a ceiling of 0.67 set by their Q and
+  metadata reads (Microarchitecture, Performance).
+- `append_overlap_five_jobs` fails. At most four 128-token append jobs have their
+  source read before the first of them writes output, because a fifth job enters
+  the fetch path only when the first leaves it, and its block-table read and
   reservation then take longer than the first job needs to reach its first output
-  write. `append_slots_recycled` shows four jobs overlapping with every slot freed
-  before its job ends.
-- Layout (`make pnr`) has routed 19 of its 35 builds, all passing, and `make pnr` has
-  not run as a whole. `append-rsv` was stopped unfinished in detailed routing.
-  `tracker`, `softmax-exp2`, `score-tree`, `sched-queue`, `sched-track`,
-  `walk-prefetch`, `walk-out`, `wb-ser`, `wb-wrq`, `wb-wr`, `fetch-issue`,
-  `fetch-merge`, `wb-comb-read` and `wb-ready` have not been run. `walk-xlate` and
-  `sched-issue` were routed on the earlier RTL of their units. Several builds stand
-  for a unit at reduced parameters: the write tracker at 4 entries of 16, one lane or
-  one row of the softmax, PV and score datapaths, and one of the read ports, reorder
-  buffers, quantizer lanes and dividers. The job table, the metadata hub, the append
-  bypass buffer and the write-back combiner, divider and converter have no parameter
-  that brings them near 40,000 cells, so they are not laid out, and neither is the
-  glue logic of each unit's top module. The full-size design is not laid out. The port
-  delays of `syn/pnr.sdc` are referenced to a flop's clock pin, which assumes a clock
-  tree balanced across units.
-- Netlist checks are partial. The harness needs at least 8 rows, and an 8-row flat top
-  (about 8.7 M cells) does not fit this machine's simulators, so `make netlist-test`
-  runs `decode_one_token` with only the front and query-loader netlists in place of
-  their RTL. The reset check from X in Icarus has passed on the synthesized front,
-  query-loader and write-arbiter netlists, and on the routed netlists of eight layout
-  builds (`make pnr-xreset`). On the flat top it has not run, because the top's
-  synthesis was stopped unfinished after more than three hours on the loaded machine.
-  The top's control outputs are therefore checked only on the units that drive them:
-  one of the four read ports, the register file and the interrupt unit, each routed
-  and also low in reset, and the write arbiter, synthesized only. The routed netlists
-  of the query loader, the reorder buffer, the divider, the walker translation and the
-  scheduler issue were not kept from their layout run, so the check has not run on
-  them.
-- The top has not been synthesized at 32 rows. `make synth-top-boxed SYNTH_ROWS=32`,
-  with the PV and score rows boxed, was run under a 9 GB limit on its process tree.
-  Elaboration took 31 minutes at 0.67 GB, and Yosys held 7.3 GB from technology
-  mapping on, so the ABC run of the append path's bypass buffer, the third of 208
-  modules, took the tree to 10.3 GB and the build was stopped after 81 minutes. A retry
-  that mapped each module with ABC in a process of its own reached ABC after 50
-  minutes at 7.3 GB. It had mapped 198 of the 208 modules when it was stopped, 3 hours
-  15 minutes after the first attempt started, and the ten modules left were the
-  largest. No netlist or timing report exists at 32 rows. One ABC run of a 32-lane
-  softmax multiplier took up to 16 minutes and 3.25 GB (`doc/synthesis.rst`, Top level). The largest top
-  synthesized is at 2 rows, with its rows boxed (`make synth-top-boxed`, on the
-  present RTL) and flat (`make synth-top SYNTH_ROWS=2`, 95 minutes at 7.7 GB and a
-  timing report that needs more than 11 GB, on RTL from before the combiner was
-  rewritten). The PV and score arrays are timed at 32 rows only through row models,
-  not flat. Only setup is checked before placement.
+  write (Microarchitecture, Performance).
+- The soak is decided on 54 of its 80 lines, all passing, and ROWS=32 seeds 15 to 40
+  are not decided. ROWS=32 seed 16 takes longer than the one-hour limit of
+  `make soak` on a loaded machine, which then reports it killed and undecided (Test
+  plan, Soak runs).
+- With four long combines in the queue the turns advance them together, so the
+  first of them ends near 170,000 cycles instead of 43,500 and no entry is free
+  meanwhile for a short split job, and no test covers that case yet (Design review,
+  DR47). The rules of DR48 (abort at a turn boundary, one end marker per entry,
+  limits for several combines together) are not yet written into the
+  Microarchitecture chapter.
+- Two findings on the metadata hub's response regions are open. There is no proof
+  that a requester's read always gets a region when two requesters hold their
+  answers (DR43), and no per-port guarantee of a metadata burst for the other
+  readers while a port's regions are held (DR44). The tests written for them pass
+  (Design review).
+- A tail scale-pair read of the append path (requester 5 of the metadata hub) that
+  the write tracker holds is issued even after an older failed append of the
+  sequence has marked its job, because the hub exempts that requester from every
+  kill, so it can read a range that the failed append reserved, which the Interface
+  specification (Appends) rules out. It was found by reading the RTL, no test shows
+  it, and the harness does not check for it (Microarchitecture, Kills and reset).
+- The specification does not say whether `bready` is asserted in every cycle. The
+  harness counts every low `bready` cycle after reset as a warning, and in the CI
+  list `bready` is never low while `bvalid` is high (Test plan, Channel waits).
+- The write-back unit has not been synthesized with the converter's flush of values
+  below 2^-1022 to +0, so its +0.99 ns is that of the earlier RTL (Synthesis,
+  Write-back unit).
+- The top has not been synthesized at 32 rows. `make synth-top-boxed SYNTH_ROWS=32`
+  needs more than the 9 GB that a build may take on this machine, because Yosys
+  holds 7.3 GB from technology mapping on and one ABC run of a 32-lane softmax
+  multiplier takes up to 3.25 GB (Synthesis, Top level).
+- Layout has routed 19 of the 34 builds of `make pnr`, all passing, five of them on
+  an earlier RTL of their unit, and `make pnr` has not run as a whole.
+  `append-rsv` and `wb-ser` have no result, the other 13 builds have not been run,
+  and the job table, the metadata hub, the bypass buffer, the write-back combiner,
+  divider and converter, the glue logic of each unit's top module and the full-size
+  design are not laid out (Synthesis, Layout).
+- The netlist checks are partial and were run on an earlier RTL. `make netlist-test`
+  replaces only the front and the query loader by their netlists, because an 8-row
+  flat top (about 8.7 M cells) does not fit this machine's simulators, and the reset
+  check from X has not run on the flat top, so the top's control outputs are checked
+  on the units that drive them (Synthesis, Netlist checks).
 - Progress of the write tracker and the reorder buffer is proved only under an
-  assumed bound on their environment: every tracker entry is freed or released, and
-  every reorder burst ends and is released, within a bound of at most 1,023 cycles
-  (63 cycles in the `abc pdr` runs). That the memory and the compute side keep such
-  a bound is not proved, and the proved bounds on a full table are not tight. Their
-  simulation assertions (`a_ready_in_time`, `a_room_in_time`) take as their bound the
-  longest hold seen so far in the run, so they check the proved implication but do
-  not catch an entry or slot that is never freed; the cycle watchdogs of the tests do.
+  assumed bound on their environment (at most 1,023 cycles, 63 in the `abc pdr`
+  runs), which is not itself proved. The simulation assertions take the longest
+  hold seen as their bound, so an entry or slot that is never freed is caught by the
+  cycle watchdogs of the tests and not by them (Formal proofs, Progress).
 - Only `hazard_marked_append_write_withdrawn` withdraws an append write address, and
-  that it was withdrawn at the arbiter is inferred from the port timing.
-- The bypass buffer (four slots of four tokens) is 32 kbit of flops rather than a RAM
-  macro, because the token merge looks it up combinationally. The Murphi model of the
-  append ordering and `doc/ordering_model.rst` still hold a bypass slot until the
-  job's completion.
+  that it was withdrawn at the arbiter is inferred from the port timing (Test plan,
+  Long combines, append overlap and hazards).
+- The bypass buffer (four slots of four tokens) is 32 kbit of flops rather than a
+  RAM macro, because the token merge looks it up combinationally (Append path,
+  Bypass buffer). The Murphi model of the append ordering and the Append ordering
+  model chapter still hold a bypass slot until the job's completion.
 - `bza_softmax` built on its own does not elaborate below 32 rows, because its
   interface ports keep the width of 32 rows, and `bza_wb`, `bza_wb_conv` and
   `bza_qload` do not elaborate at one row. Reduced builds take `bza_softmax_rows` as
-  their top.
+  their top (Synthesis, Not laid out).
