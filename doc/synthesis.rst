@@ -41,10 +41,9 @@ Row boxes
 ---------
 
 The front end makes one module per instance, so a flat array of 32 rows is mapped
-as 32 separate modules. Yosys took 16 minutes for one PV row in ``make
-synth-pv-row``, so the flat PV array would take about eight hours, and the flat top
-at two rows took 95 minutes and could not be timed (see Not synthesized). The
-two arrays are therefore built in two steps. Each row module is synthesized whole
+as 32 separate modules. Yosys takes 16 minutes for one PV row in ``make
+synth-pv-row``, so a flat PV array would take about eight hours. The two arrays are
+therefore built in two steps. Each row module is synthesized whole
 on its own, and the array is then synthesized at 32 rows with the row module as a
 black box.
 
@@ -142,83 +141,60 @@ has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macro
 and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
 write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
 the largest units, and neither depends much on the row count. The worst path has
-+0.20 ns of slack and is the path of the combiner's region buffer that failed in
-``make synth-wb`` before the head of its request order was registered (see
-Write-back unit). Paths into the boxes have at least +1.77 ns
-and paths out of them at least +2.30 ns. This build and the rows that it boxes were
-run on the RTL of commit 4247796.
++0.20 ns of slack and runs through the combiner's region buffer from the head of its
+request order, which the present RTL holds in registers (see Write-back unit). Paths
+into the boxes have at least +1.77 ns and paths out of them at least +2.30 ns. These
+figures were measured on an earlier RTL and not retaken.
 
 ``make synth-top SYNTH_ROWS=2`` synthesizes the same top flat, rows included. It
-took 95 minutes at a peak of 7.7 GB and has 3,468,407 cells, 443,665.5 um\ :sup:`2`
+takes 95 minutes at a peak of 7.7 GB and has 3,468,407 cells, 443,665.5 um\ :sup:`2`
 and 120 macros. Its worst path lies in the append path, from ``check_data`` of the
 read stage to ``max_group``, with +0.70 ns of slack, and no endpoint has negative
-slack. Its timing report needs more than 11 GB of address space (a run under that
-limit stopped with an out-of-memory error) and passed under a 17 GB limit. It was
-run on earlier RTL, before the combiner was rewritten, and has not been rerun. A
-rerun at 2 rows on the RTL of commit 97fa9ee, through the flow's synthesis step
-alone as ``make netlist-synth`` runs it, had been in Yosys for 3 hours 11 minutes at
-a peak of 7.7 GB, on a machine with a load average of 20 to 30 on 8 cores, and had
-mapped 140 modules with ABC (the last the write-back unit) when it was stopped. Its
-timing report is not run by ``make netlist-synth``, because it needs more than the
-9 GB that a build may take here.
+slack. Its timing report needs more than 11 GB of address space and passes under a
+17 GB limit. These figures were measured on an earlier RTL and not retaken. Through
+the flow's synthesis step alone, as ``make netlist-synth`` runs it, the flat 2-row
+top of a later RTL needs more than 3 hours of Yosys at a peak of 7.7 GB, and it has
+no netlist.
 
-At 32 rows the boxed top has not been synthesized to the end.
-``make synth-top-boxed SYNTH_ROWS=32`` was run on the RTL of commit 4247796, with the
-row builds of the table above, on six cores of a shared machine with a load average
-of 10 to 22. A watch on the resident memory of its process tree stopped the run when
-it passed 9 GB. Yosys holds the whole design as
-single-bit gates from technology mapping on, while ABC maps one module after another
-in a child process, so the peak of the synthesis step is that of Yosys plus the
-largest ABC run. The first attempt was stopped for that reason, 81 minutes after its
-start, while ABC mapped the bypass buffer of the append path (``bza_append_bypass``),
-the third of 208 modules.
-
-The retry reused the elaborated design of the first attempt and split the flow's
-synthesis script at ABC. The script up to ABC ran in one Yosys process, which wrote
-the design as RTLIL, and each module was then mapped in a Yosys process of its own,
-with the flow's ABC script, libraries and constraints. ABC maps each module of a
-hierarchical build on its own in the flow as well, so the split does not change the
-mapping. The rest of the flow's script was to run on the merged modules. The largest
-modules are the five multipliers of the softmax (``bza_mul_add`` in ``u_exp2`` and
-``u_vscale``), each 32 lanes wide. One ABC run of such a multiplier took 16 minutes
-and 3.25 GB, and three of them mapped at once passed the limit after 13 minutes, so
-the modules over 20 MB of RTLIL were then mapped one at a time. The retry was stopped
-3 hours 15 minutes after the start of the first attempt. The ten modules left were
-the largest, among them two of the multipliers, the softmax rows and sum, the write
-tracker and the bypass buffer. The split was run by hand and is not a make target.
+At 32 rows the boxed top does not fit the 9 GB that a build may take on this
+machine, and it has no netlist or timing report. Yosys holds the whole design as
+single-bit gates from technology mapping on, while ABC maps one module after
+another in a child process, so the peak of the synthesis step is that of Yosys plus
+the largest ABC run. The largest modules are the five multipliers of the softmax
+(``bza_mul_add`` in ``u_exp2`` and ``u_vscale``), each 32 lanes wide, and one ABC run
+of such a multiplier takes up to 16 minutes and 3.25 GB. The stages below were
+measured on an earlier RTL with the row builds of the table above.
 
 .. list-table:: Synthesis of the boxed top at 32 rows
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 34 66
 
    * - Stage
-     - First attempt
-     - Retry
+     - Time and memory
    * - elaboration (slang front end)
      - 31 minutes, 29 of them in ``read_slang``, peak 0.67 GB
-     - reused from the first attempt
    * - coarse synthesis, hierarchy kept
      - 15 minutes, peak 1.0 GB
-     - 15 minutes
    * - fine synthesis, flip-flop mapping
-     - 31 minutes, Yosys at 7.3 GB from the technology mapping on
-     - 34 minutes and 1 minute to write the RTLIL (1.16 GB for 208 modules), peak
-       7.3 GB
-   * - ABC, per module
-     - stopped after 4 minutes in the third module, at 10.3 GB
-     - 198 of 208 modules mapped in 44 minutes (after 13 minutes of the first try at
-       three multipliers at once), peak 5.0 GB, when the retry was stopped
-   * - merge, netlist and database
-     - not reached
-     - not reached
-   * - timing report
-     - not reached
+     - 31 to 34 minutes, Yosys at 7.3 GB from the technology mapping on, and 1.16 GB
+       of RTLIL for the 208 modules
+   * - ABC in the flow, one module after another
+     - over the 9 GB limit (10.3 GB) in the third of 208 modules, the append path's
+       bypass buffer ``bza_append_bypass``
+   * - ABC with each module in a Yosys process of its own, the modules over 20 MB of
+       RTLIL one at a time
+     - under the limit (peak 5.0 GB), but only 198 of 208 modules within 44 minutes.
+       The ten left are the largest, among them two of the multipliers, the softmax
+       rows and sum, the write tracker and the bypass buffer. This split is not a
+       make target.
+   * - merge, netlist, database and timing report
      - not reached
 
-The cells, area, macros and worst slack of the 32-row top are therefore not known.
-The timing report of the boxed top at 2 rows took 7.2 GB. The 32-row top has more
-cells outside its boxes, because the softmax grows from 92,251 cells at 2 rows to
-1,399,400 at 32, so its report may also need more than the limit.
+ABC maps each module of a hierarchical build on its own in the flow as well, so the
+split does not change the mapping. The timing report of the boxed top at 2 rows
+takes 7.2 GB. The 32-row top has more cells outside its boxes, because the softmax
+grows from 92,251 cells at 2 rows to 1,399,400 at 32, so its report may also need
+more than the limit.
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
@@ -229,28 +205,23 @@ Write-back unit
 ---------------
 
 ``make synth-wb`` meets the 3.0 ns clock with +0.99 ns of worst slack and no failing
-endpoint on the RTL of commit da7bb4d. The build has 941,218 cells,
-135,338.8 um\ :sup:`2` and 67 macros, and it took 1 hour 35 minutes at a peak of
-3.2 GB on a machine with a load average of 10 to 22 on 8 cores. Its worst path runs
-inside the combiner's region buffer from one bit of the read index through the read
-decision to another bit of it. One gate on it drives 33 loads without a buffer and
-takes 1.04 ns.
+endpoint. The build has 941,218 cells, 135,338.8 um\ :sup:`2` and 67 macros, and it
+takes 1 hour 35 minutes at a peak of 3.2 GB. Its worst path runs inside the
+combiner's region buffer from one bit of the read index through the read decision
+to another bit of it. One gate on it drives 33 loads without a buffer and takes
+1.04 ns. The converter's flush of values below 2\ :sup:`-1022` to +0 (a compare and
+a select on the converter's second stage) is not in this build, which was measured
+on an earlier RTL and not retaken.
 
-The earlier combiner missed the clock by 1.12 ns, with 259 endpoints failing for a
-total of -237.9 ns, 247 of them in the region buffer (``u_comb.u_buf``) and 12 in its
-read engine (``u_comb.u_read``). That path started at a register of ``order_rd``,
-read the head of the request order through the queue's multiplexer, selected the
-burst's beat count in ``received`` by its port and region, compared it with the read
-index, and ended at the beat counts that the end of a burst clears. The gate that
-drove bit 0 of the head's region had a fan-out of 67 and no buffer, and it took
-2.06 ns. The head is now held in registers with a one-hot region select, and the end
-of a burst releases its region from a register in the next cycle
-(:doc:`microarchitecture`, Read engine, merge and row registers). That change alone
-(commit e0961ca) gave +0.96 ns in the same build, with 927,776 cells, in 1 hour
-51 minutes. The combiner that serves its entries
-in turns adds 13,442 cells, most of them the log-sum-exp registers of the divider.
-The converter's flush of values below 2\ :sup:`-1022` to +0 (a compare and a select
-on the converter's second stage) came after that run and has not been synthesized.
+The head of the combiner's request order is held in registers with a one-hot region
+select, and the end of a burst releases its region from a register in the next
+cycle (:doc:`microarchitecture`, Read engine, merge and row registers). Without
+them the path from a register of ``order_rd`` through the queue's multiplexer, the
+select of the burst's beat count in ``received`` by its port and region and the
+compare with the read index to the beat counts that the end of a burst clears
+misses the clock by 1.12 ns, with 259 failing endpoints. The gate that drives bit 0
+of the head's region on that path has a fan-out of 67 and no buffer, and takes
+2.06 ns.
 
 Netlist checks
 --------------
@@ -276,7 +247,7 @@ test.
 The harness runs no test below 8 rows, because a decode job has 8 query rows, so
 the flat top at ``SYNTH_ROWS=2`` cannot run a job. A flat top at 8 rows would have
 about 8.7 million cells (six more PV and score rows at 871,659 cells each on the
-3.47 million of the 2-row top). Verilator took 20 minutes and 2.7 GB for the front
+3.47 million of the 2-row top). Verilator takes 20 minutes and 2.7 GB for the front
 and query loader netlists (109,216 cells) and the C++ compile another 33 minutes on
 two cores, so the flat top at 8 rows is out of reach on this machine.
 
@@ -287,12 +258,12 @@ word at X. The inputs that are valids or readies are low and every other input i
 in reset on, every ``valid`` and ``ready`` output of the AXI ports and the AXI4-Lite
 slave and ``irq`` must be low, and after reset they must be known. Before Icarus
 reads it, the netlist is cut to the fan-in cone of these outputs, which leaves
-their values unchanged. The whole netlist would not fit, because Icarus took 46 MB
+their values unchanged. The whole netlist would not fit, because Icarus takes 46 MB
 for the 10,076 cells of the query loader, which scales to about 16 GB for the 2-row
 top. Timing checks are compiled out, because every delay of the cell models is zero. ``make netlist-xreset-<build>`` runs the
 same check on the netlist of a unit build, where its outputs need only be known.
 
-.. list-table:: Netlist checks run on the RTL of commit 97fa9ee
+.. list-table:: Netlist checks, measured on an earlier RTL and not retaken
    :header-rows: 1
    :widths: 26 26 18 30
 
@@ -318,13 +289,14 @@ same check on the netlist of a unit build, where its outputs need only be known.
      - ``make netlist-xreset-netlist-wrarb``
    * - reset from X
      - flat top at 2 rows
-     - not run, its synthesis had not finished
+     - not run, the flat top's synthesis does not finish here (see Top level)
      - ``make netlist-xreset``
 
-The same harness build also passed the 79 tests of ``dv/tests/cases/ci.list`` that
-fit 8 rows, run by hand from ``build/netlist/tb`` with ``+list``. A copy of the
-query loader netlist with bit 0 of the query data inverted failed
-``decode_one_token``, with 16 output bytes different from the model. The unit
+The same harness build also passes the 79 tests of ``dv/tests/cases/ci.list`` that
+fit 8 rows, run from ``build/netlist/tb`` with ``+list`` (not a make target). A
+copy of the query loader netlist with bit 0 of the query data inverted fails
+``decode_one_token``, with 16 output bytes different from the model, so the netlist
+is in the loop. The unit
 checks cover the AXI4-Lite handshakes and ``irq`` (front) and the write port
 (arbiter). The read ports, whose handshakes come from the fetch unit, are checked on
 the routed read port below.
@@ -367,7 +339,7 @@ routed netlist.
      - 1
      - pass, low in reset
      - ``make pnr-xreset-front-irq``
-   * - read port ``bza_rdport``
+   * - read port ``bza_rdport``, on an earlier RTL, not retaken
      - 117
      - 6
      - pass, low in reset
@@ -414,11 +386,11 @@ netlist only.
 Not synthesized
 ---------------
 
-* ``bza_top`` at 32 rows has not been run. Its front end would elaborate the PV
-  array at 32 rows, which alone took 41 minutes in ``make synth-pv``, and it would
-  map the softmax and the write-back unit whole, because their interface ports
-  cannot be boxed.
-* The PV and score arrays have not been synthesized flat at 32 rows.
+* ``bza_top`` at 32 rows, boxed or flat (see Top level). A flat build would also
+  elaborate the PV array at 32 rows, which alone takes 41 minutes in ``make
+  synth-pv``, and it would map the softmax and the write-back unit whole, because
+  their interface ports cannot be boxed.
+* The PV and score arrays flat at 32 rows (see Row boxes).
 * Hold is not checked before placement, and only the slow corner is modelled there.
   Both are checked on the layouts below.
 
@@ -487,9 +459,9 @@ hold are repaired and checked at both corners.
 Synthesis times the ports against the ideal clock edge. After clock tree synthesis the
 registers of a build see the insertion delay of the tree and the ports do not, so an
 input that drives a register or a RAM macro directly misses hold by about that delay.
-In the first run of the query loader, with the synthesis constraints, the read data
-into its staging RAM missed hold by 0.28 ns at the slow corner, and hold repair stopped
-at its buffer limit. In the assembled design every port of a unit meets a register of
+With the synthesis constraints, the read data into the query loader's staging RAM
+misses hold by 0.28 ns at the slow corner, more than hold repair can fix within its
+buffer limit. In the assembled design every port of a unit meets a register of
 a neighbouring unit on the same tree. The port delays are therefore given relative to
 the clock pin of one flop of the build (``-reference_pin``), so after clock tree
 synthesis they start and end at that pin's insertion delay at each corner. Before
@@ -500,7 +472,7 @@ A sub-module build has a pin for every bit of its ports, so pins are placed on e
 track of M4 and M5. Three builds have more pins than the edge of a core at 40%
 utilization can hold, and their core is sized for the pins instead
 (``PNR_<build>_UTILIZATION`` in the Makefile): ``pnr-wb-ser`` at 20% (2,824 pins on
-3,135 cells, whose first run stopped at pin placement), ``pnr-append-write`` at 10% and
+3,135 cells, which do not fit the edge at 40%), ``pnr-append-write`` at 10% and
 ``pnr-fetch-merge`` at 30%.
 
 Builds
@@ -623,6 +595,14 @@ design, the two arrays and ``bza_top`` are not laid out.
      - ``pnr-wb-wr``
      - ``bza_wb_wr``
      - 38,020
+   * - 
+     - ``pnr-wb-comb-read``
+     - ``bza_wb_comb_read``, the combiner's read engine
+     - not synthesized on its own
+   * - 
+     - ``pnr-wb-ready``
+     - ``bza_wb_ready``, the ready list and combine queue
+     - not synthesized on its own
    * - softmax
      - ``pnr-softmax-exp2``
      - ``bza_exp2``, 1 lane of 32
@@ -708,7 +688,7 @@ Results
      - BC hold
      - Router DRC
      - Unrouted nets
-   * - ``make pnr-fetch-reorder``
+   * - ``make pnr-fetch-reorder``, on an earlier RTL
      - 3,942
      - 4808.7
      - 16
@@ -748,7 +728,7 @@ Results
      - +0.052 (0.000)
      - 0
      - 0
-   * - ``make pnr-sched-issue``
+   * - ``make pnr-sched-issue``, on an earlier RTL
      - 4,532
      - 593.9
      - 0
@@ -758,7 +738,7 @@ Results
      - +0.051 (0.000)
      - 0
      - 0
-   * - ``make pnr-walk-xlate``
+   * - ``make pnr-walk-xlate``, on an earlier RTL
      - 7,882
      - 862.9
      - 0
@@ -768,7 +748,7 @@ Results
      - +0.049 (0.000)
      - 0
      - 0
-   * - ``make pnr-qload``
+   * - ``make pnr-qload``, on an earlier RTL
      - 15,107
      - 6146.3
      - 16
@@ -788,7 +768,7 @@ Results
      - +0.050 (0.000)
      - 0
      - 0
-   * - ``make pnr-fetch-rdport``
+   * - ``make pnr-fetch-rdport``, on an earlier RTL
      - 3,246
      - 448.4
      - 0
@@ -901,40 +881,30 @@ Results
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
-build in the table passed. The largest peak memory of a step was 5.5 GB, in the
-detailed routing of ``pnr-append-write`` and of ``pnr-append-read``.
+build in the table passed. Five of them were routed on an earlier RTL of their unit
+and not retaken: ``pnr-qload``, ``pnr-fetch-reorder``, ``pnr-fetch-rdport``,
+``pnr-walk-xlate`` and ``pnr-sched-issue``.
 
-The first seven builds of the table were run one by one with ``make pnr-<build>``, two
-at a time with three threads each, on a shared 8-core machine whose load average was
-mostly between 18 and 38. The detailed router took most of the time, about 75 minutes
-for the 16 macros of the reorder buffer and about 90 minutes for the whole query
-loader. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations left and
-has no result. The other builds, from ``pnr-append-lane`` on, and a rerun of
-``pnr-front-irq`` with the same figures, were run in a later session, smallest first,
-two at a time with two threads each (``NUM_CORES=2``) on six cores at a load average
-of about 20. Their detailed routing took from 3 minutes (``pnr-front-irq``) to 46
-minutes (``pnr-front-regs``), and the largest peak memory of a step was 3.2 GB, in the
-detailed routing of ``pnr-front-desc``. The layout of ``pnr-softmax-scale`` was run in
-a third session, in the same way, after a check that every build still elaborates on
-its RTL.
+Detailed routing takes most of the run time of a build, from 3 minutes for
+``pnr-front-irq`` to 79 of the 106 minutes of ``pnr-append-read`` and about 90
+minutes for the whole query loader. The largest peak memory of a step is 5.5 GB, in
+the detailed routing of ``pnr-append-write`` and of ``pnr-append-read``.
 
-``pnr-append-read`` was run in a later session on its own with three threads, at a
-load average of 11 to 21 on eight cores. It took 106 minutes, 79 of them in detailed
-routing, at a peak of 5.5 GB in that step. Its worst setup path at the slow corner
-(+0.161 ns) has no register on it. It enters at ``table_slot``, selects that job's
-block-table pointer, adds the offset of the entry and leaves at
-``source_rd.req_addr``, so both port delays of 0.6 ns fall on it. The worst path
-between registers, from ``check_data`` to ``max_group``, has +0.167 ns.
-``pnr-append-rsv`` was started next in the same way and was stopped after 88
-minutes, in the first pass of detailed routing. That pass had worked through 90% of
-the design with 3,896 violations open, and the router used 6.8 GB, more than any
-finished build. The build has no result.
+The worst setup path of ``pnr-append-read`` at the slow corner (+0.161 ns) has no
+register on it. It enters at ``table_slot``, selects that job's block-table pointer,
+adds the offset of the entry and leaves at ``source_rd.req_addr``, so both port
+delays of 0.6 ns fall on it. The worst path between registers, from ``check_data``
+to ``max_group``, has +0.167 ns.
 
-Of the 35 builds in ``PNR_BUILDS``, the 19 in the table were run to the end.
+Two builds have no result because detailed routing does not finish within a
+session. ``pnr-append-rsv`` still had 3,896 violations open after 88 minutes, 90% of
+the way through the first pass, with the router at 6.8 GB, more than any finished
+build. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations open.
+
+Of the 34 builds in ``PNR_BUILDS``, the 19 in the table were run to the end.
 ``pnr-tracker``, ``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-sched-queue``,
-``pnr-sched-track``, ``pnr-walk-prefetch``, ``pnr-walk-out``, ``pnr-wb-ser``,
-``pnr-wb-wrq``, ``pnr-wb-wr``, ``pnr-fetch-issue``, ``pnr-fetch-merge``,
-``pnr-wb-comb-read`` and ``pnr-wb-ready`` have not been run. ``pnr-walk-xlate`` and
-``pnr-sched-issue`` were routed on the earlier RTL of their units and have not been
-rerun. ``make pnr`` has therefore not been run as a whole, and the write tracker, the
-write-back unit and the score dot-product tree have no routed build yet.
+``pnr-sched-track``, ``pnr-walk-prefetch``, ``pnr-walk-out``, ``pnr-wb-wrq``,
+``pnr-wb-wr``, ``pnr-fetch-issue``, ``pnr-fetch-merge``, ``pnr-wb-comb-read`` and
+``pnr-wb-ready`` have not been run. ``make pnr`` has therefore not been run as a
+whole, and the write tracker, the write-back unit and the score dot-product tree
+have no routed build.
