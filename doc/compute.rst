@@ -215,7 +215,7 @@ Because every loop fits in one cycle, the two compute slots share one state set 
 row, and the first token of a partition enters the loop in the cycle after the last
 token of the previous one (see Compute slots). No interleaving is needed.
 
-The softmax was synthesized at 32 rows with ``make synth-softmax`` (one of the
+The softmax is synthesized at 32 rows by ``make synth-softmax`` (one of the
 builds of ``make synth``) and timed before placement at the slow corner with an
 ideal 3.0 ns clock. The build reports the worst path from a loop register back to a
 loop register for each loop on its own (``max_q`` for the reference maximum, the
@@ -435,7 +435,7 @@ of it) and the accumulate loop above. The select and shift-control nets of the
 accumulate loop fan out across all 56 bits, so the loop is only meaningful after
 buffering.
 
-One accumulator lane (``bza_acc_lane`` with one lane) was taken through synthesis
+One accumulator lane (``bza_acc_lane`` with one lane) is taken through synthesis
 and placement with timing repair in the OpenROAD flow on ASAP7 (RVT cells, slow
 corner, ideal clock, no routing). Its critical path is the loop, from the grow test
 through the shift controls to A.
@@ -461,7 +461,7 @@ recurrence).
 Score array
 ~~~~~~~~~~~
 
-One score row (``bza_score_row``) and the score array at four rows were synthesized
+One score row (``bza_score_row``) and the score array at four rows are synthesized
 with the stock flow and timed before placement at the slow corner, 3.0 ns clock, IO
 delays of 20%, on data pins.
 
@@ -522,8 +522,8 @@ the unit constraints (no IO delay) and without the area script. Its worst path r
 in stage 2, from ``group_q1`` through the row maximum and an alignment distance to
 ``shift_q2``, and arrives after 1.60 ns, a slack of +1.38 ns.
 
-The flat array at 32 rows was not synthesized, because the runs at 16 and 32 rows
-did not finish. ``make synth-score`` builds the array at 32 rows with each row as a
+The flat array is not synthesized at 32 rows, because flat builds at 16 and 32 rows
+do not finish synthesis on this machine in a session. ``make synth-score`` builds the array at 32 rows with each row as a
 black box that carries the timing model of ``make synth-score_row``. It has 11,082
 cells outside the rows, 5,682,314 with the rows counted, and a worst slack of
 +1.68 ns, so the fan-out of ``k_data`` and of the factor to 32 rows meets timing
@@ -532,7 +532,7 @@ before placement (see :doc:`synthesis`).
 PV array
 ~~~~~~~~
 
-The PV array was synthesized at ``SYNTH_PV_ROWS`` rows (default 2) by ``make
+The PV array is synthesized at ``SYNTH_PV_ROWS`` rows (default 2) by ``make
 synth-pv-rows`` with the same flow and corner as the score array. The build contains
 the V register and decode, the drain valid logic and the row select of the drain
 read besides the rows. The worst path of the build lies in the accumulator loop of a
@@ -564,9 +564,9 @@ lane.
      - +1.81 ns
 
 The accumulator loop arrives at 1.18 ns. No endpoint has negative slack. The
-synthesis step took 1,833 s of CPU time with a peak of 3.5 GB. ABC maps every lane
+synthesis step takes 1,833 s of CPU time with a peak of 3.5 GB. ABC maps every lane
 group, its accumulator lanes and its adder as modules of their own, so this work
-grows with the row count, and the flat array has not been synthesized at 32 rows.
+grows with the row count, and the flat array is not synthesized at 32 rows.
 ``make synth-pv-row`` builds one ``bza_pv_row`` alone (694,433 cells, +1.35 ns), and
 ``make synth-pv`` the array at 32 rows with each row as a black box that carries the
 row's timing model. That build has 84,704 cells outside the rows and a worst slack

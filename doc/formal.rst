@@ -94,7 +94,7 @@ registers, which ``a_contents`` ties to the reservations.
      - For the watched pair of distinct occupied entries, the age matrix says that
        the first was reserved before the second exactly when it was.
    * - ``a_read_hold``
-     - Each of the eight read holds equals the read rule applied to the table.
+     - Each read hold equals the read rule applied to the table.
    * - ``a_write_hold``
      - The write hold equals the write rule applied to the table and the age
        matrix.
@@ -143,7 +143,7 @@ such a bound. The bound (``limit``) is a register with no reset that keeps its
 value, and the solver picks it with the initial state. The bound has 10 bits
 (``PROGRESS_LIMIT_W``), so the ``kind`` proofs hold for every bound from 0 to 1,023
 cycles. The ``pdr`` tasks narrow it to 6 bits (0 to 63 cycles), because with 10 bits
-``abc pdr`` had not finished either proof after 30 minutes.
+``abc pdr`` does not finish either proof within 30 minutes.
 
 For the tracker, the checker keeps the entries as the append path sees them. An
 entry is held from the reservation handshake that returned it until a free of that
@@ -197,8 +197,7 @@ that much. The tighter bounds are not proved.
        rule out a full table.
 
 The lemmas make the bound inductive and are proved with it. Without them, ``abc
-pdr`` had not finished either progress proof with a 6-bit bound after five minutes,
-when the runs were stopped.
+pdr`` does not finish either progress proof with a 6-bit bound within five minutes.
 
 Properties in simulation
 ------------------------
@@ -279,15 +278,14 @@ bits.
 In the tracker checker the progress assertions are left out when ``FORMAL`` is
 defined, because the safety proof reads that file. The assertions ``a_held``,
 ``a_held_through``, ``a_ready_in_time``, ``a_slot_agrees``, ``a_tail_through`` and
-``a_room_in_time`` were each seen to fire on a fault planted in a copy of the
-tree, and to hold on the tree itself. The fault for ``a_held_through`` was planted
-in the checker. A run from reset keeps that lemma whatever the tracker does,
+``a_room_in_time`` each fire on a fault planted in a copy of the tree and hold on
+the tree itself. The fault for ``a_held_through`` is planted in the checker. A run from reset keeps that lemma whatever the tracker does,
 because an entry's age and the count of full cycles both restart at a reservation
 handshake, which needs ``rsv.ready``. The write interface assertions added with
 them (``a_aw_stable``, ``a_aw_withdrawn`` and ``a_w_stable`` of
 ``bza_append_write_chk``, and ``a_aw_offer_held``, ``a_aw_offer_stable``,
 ``a_grant_offered``, ``a_grant_output_free``, ``a_aw_from_grant``, ``a_w_order``,
-``a_w_ready_owner`` and ``a_w_accept`` of ``bza_wr_arb_chk``) were tested in the same
+``a_w_ready_owner`` and ``a_w_accept`` of ``bza_wr_arb_chk``) are checked in the same
 way.
 
 Results
@@ -306,7 +304,7 @@ Results
      - 16 entries, 7 read checks
      - 2
      - proved, 28 s
-     - proved, 777 s, with 8 read checks, not rerun
+     - proved, 777 s, with 8 read checks on an earlier RTL, not retaken
    * - ``reorder``
      - 8 slots
      - 12
@@ -316,13 +314,13 @@ Results
      - 16 entries, bound up to 1,023 cycles (63 for ``pdr``)
      - 2
      - proved, 23 s; cover reached at step 21, 32 s
-     - proved, 75 s, with 8 read checks, not rerun
+     - proved, 75 s, with 8 read checks on an earlier RTL, not retaken
    * - ``reorder_progress``
      - 8 slots, bound up to 1,023 cycles (63 for ``pdr``)
      - 12
      - proved, 1 s; cover reached at step 13, 1 s
      - proved, 57 s
 
-The ``kind`` and ``cover`` results were measured by ``make formal``, which took 46 s
+The ``kind`` and ``cover`` results are measured by ``make formal``, which takes 46 s
 in all, and the ``pdr`` results by ``make formal-pdr``. The times are wall-clock
-times of one run each on a shared machine with a load average of 25 to 35.
+times of one run each on a shared machine.

@@ -247,10 +247,13 @@ Results
 ``RESERVE_AT_ISSUE`` clear, as the top level sets them. It uses the stock OpenROAD
 flow for ASAP7 with hierarchical synthesis and times the netlist before placement
 at the slow corner, with a 3.0 ns clock and input and output delays of 0.6 ns. No
-path has negative slack. These figures were taken before the grant queue was
-added.
+path has negative slack. The build has 75,537 cells and 9,765 um\ :sup:`2`, with no
+macros, and a worst slack of +1.32 ns.
 
-.. list-table:: Cells and area of ``make synth-sched``
+The split by instance and the paths below were measured on an earlier RTL without
+the grant queue and not retaken.
+
+.. list-table:: Cells and area of ``make synth-sched``, earlier RTL without the grant queue
    :header-rows: 1
 
    * - Instance
@@ -278,7 +281,7 @@ added.
      - 7,756.2
      - 0
 
-The worst slack is +1.44 ns. Its path runs from the ``job_kill`` input through
+On that RTL the worst slack is +1.44 ns. Its path runs from the ``job_kill`` input through
 the stop term of the issue stage to ``part_walk.valid``, with 0.36 ns of logic
 between the input and output delays. The ten worst paths of the report all start
 at ``job_kill``, and the first one that ends in a register reaches the owed
