@@ -1584,8 +1584,8 @@ Q beats are all in 393 cycles after its last Q request, and the append slot live
 
 At n = 4 with whole bursts the jobs read 0.611 tokens per cycle. The four append
 slots are all taken in 95.8% of the cycles and live 793.4 cycles, a bound of 0.645
-as the append account prints it, with 128 tokens per job. The idle cycles are 44% in state 1, 24% in state 5 (96% of them
-waiting for a query credit) and 19% in state 6.
+as the append account prints it, with 128 tokens per job. The idle cycles are 44% in
+state 1, 24% in state 5 (96% of them waiting for a query credit) and 19% in state 6.
 
 Drain credit will bind near the target at n = 4. In ``perf_short_jobs_n4_64``,
 measured on an earlier RTL and not retaken, the drain set was freed 165 to 168
