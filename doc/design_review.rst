@@ -239,9 +239,8 @@ design before the append path was released.
 The partition combine was then redesigned as an engine beside the drain path
 (:doc:`microarchitecture`, Partition combine), with row-ordered scratch records, and
 the design was checked in the same way before its RTL was written. The rows below
-are the faults found, with the fixes now in the specification and the chapter. The
-read engine, its buffer and the port arbitration come with the two-beat combiner, so
-the rows about them name the checks that come with it.
+are the faults found, with the fixes now in the specification, the chapter and the
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +277,7 @@ the rows about them name the checks that come with it.
        last beat, and the entry ends when its last region is free. The combiner's
        checker asserts that every region is free while it holds no entry.
      - ``combine_abort_middle`` and ``combine_error_last_row``, which run split
-       jobs after the fault, and the assertion, once the two-beat combiner is in
+       jobs after the fault, and ``a_regions_released`` in ``bza_wb_comb_chk``
    * - DR25
      - The port that a combine burst goes to, the queue that holds its address and
        the point of arbitration with the hub were not stated, so a FIFO shared with
@@ -480,8 +479,8 @@ found.
        decode batch's measured slot hold this costs 7 to 11% of the slot-bound
        rate.
      - medium
-     - None yet. The rate is measured with the new rule and the miss stays a
-       known issue.
+     - None. The rule is kept because it stops the R channel from ever waiting, and
+       the rate is measured with it. The read-rate miss is a known issue.
      - ``perf_decode_batch_n1``, ``perf_short_jobs_n1`` (``make perf``)
    * - DR42
      - A block discarded after its first token (abort, bad scale pair, read error

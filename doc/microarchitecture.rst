@@ -1632,8 +1632,7 @@ The fetch unit (``bza_fetch``, which has no row parameter) is synthesized and ti
 on its own by ``make synth-fetch``, at the slow corner before placement with a
 3.0 ns clock and IO delays of 20% of the period. The reorder banks are 128 x 512
 arrays of eight fakeregfile tiles, and the hub's response buffers 256 x 512 arrays
-of sixteen. Every other register of the unit is a flop. The figures below were
-taken with the hub's response regions and the block queue of 32 entries.
+of sixteen. Every other register of the unit is a flop.
 
 .. list-table:: ``make synth-fetch``
    :header-rows: 1
@@ -1672,9 +1671,7 @@ The worst slack is +0.74 ns. The path starts at ``meta[0].rsp_ready`` and runs
 through the hub's response-space test, the read grant of a response buffer and the
 release of its region to ``region_busy_q``, 1.63 ns of logic after the input delay.
 An inverter with a fanout of 17 takes 0.53 ns of it, because no net is buffered
-before placement. No endpoint has negative slack. On the RTL before the hub kept response regions
-apart from its IDs and the block queue was deepened, the same target gave 138,457
-cells, 45,500 um\ :sup:`2`, 96 macros and a worst slack of +1.15 ns.
+before placement. No endpoint has negative slack.
 
 The tracker check ports, the bypass lookup and ``blocks.ready`` are combinational
 paths that leave the unit and return through the tracker, the append path or the
