@@ -101,7 +101,7 @@ package bza_pkg;
   localparam int unsigned NUM_READ_CHECKS = NUM_META_REQ + 1;
 
   // append path
-  localparam int unsigned BYPASS_JOBS = 4;
+  localparam int unsigned BYPASS_JOBS = 6;
   localparam int unsigned APPEND_IDX_W = $clog2(MAX_QTOK);
   localparam int unsigned DEP_MARK_LATENCY = 2;
 

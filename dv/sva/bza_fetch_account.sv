@@ -112,6 +112,7 @@ bind bza_fetch bza_fetch_account u_account (
 
 module bza_append_account
   import bza_pkg::*;
+  import bza_append_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -125,7 +126,7 @@ module bza_append_account
     input logic ask,
     input logic [JOB_W-1:0] ask_job,
     input logic [BYPASS_JOBS-1:0] free,
-    input logic [JOB_W-1:0] free_job[BYPASS_JOBS],
+    input append_job_t info[BYPASS_JOBS],
     input logic [BYPASS_JOBS-1:0] ended
 );
 
@@ -160,7 +161,7 @@ module bza_append_account
       end
       for (int slot = 0; slot < BYPASS_JOBS; slot++) begin
         if (free[slot]) begin
-          bza_append_event(EVENT_FREE, int'(free_job[slot]), int'(ended[slot]));
+          bza_append_event(EVENT_FREE, int'(info[slot].job), int'(ended[slot]));
         end
       end
     end
@@ -187,7 +188,7 @@ bind bza_top bza_append_account u_append_account (
          && LEN_W'(fetch.u_merge.blk.pos) == fetch.u_merge.blk.mask_base),
     .ask_job(fetch.u_merge.blk.job),
     .free(append.free_now),
-    .free_job('{append.info[0].job, append.info[1].job, append.info[2].job, append.info[3].job}),
+    .info(append.info),
     .ended(append.ended)
 );
 
