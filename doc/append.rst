@@ -4,11 +4,12 @@ Append path
 The append path (``bza_append``, ``rtl/append/``) writes the source tokens of an
 append job into the job's tail pages and hands the quantized tokens to the token
 merge. It takes the first partition of each append job from the scheduler, holds
-the job in one of ``BYPASS_JOBS`` slots, and moves it through seven stages, each of
-which serves the slots in the order in which they were taken. A job that waits in
+the job in one of ``BYPASS_JOBS`` (6) slots, and moves it through seven stages, each
+of which serves the slots in the order in which they were taken. A job that waits in
 one stage does not stop older jobs in later stages, so the reads, the
-quantization and the writes of up to four jobs overlap with each other and with
-the KV stream.
+quantization and the writes of up to six jobs overlap with each other and with
+the KV stream. Slots are numbered 0 to 5 (``SLOT_W`` = 3 bits), and every stage
+queue, per-slot register and buffer region of the path is indexed by that number.
 
 Job flow
 --------
@@ -20,7 +21,8 @@ Job flow
    * - Stage
      - Work
    * - take
-     - ``part.ready`` is high while a slot is free. The slot records the job and
+     - ``part.ready`` is high while a slot is free, and the job takes the lowest
+       free slot. The slot records the job and
        splits positions L - n to L - 1 into at most two pages. ``append_start`` is
        pulsed one cycle later.
    * - table
@@ -31,7 +33,10 @@ Job flow
        e + 2H - 1 below ``POOL_PAGES``). The tracker ranges are then reserved one
        per handshake, in this order: the scale pair of the page that the job
        opens, K and V of the first page, K and V of the second page. The last
-       handshake pulses ``append_reserved``.
+       handshake pulses ``append_reserved``. A job reserves at most five ranges,
+       so the six slots can ask for more than the tracker's ``TRACK_ENTRIES``
+       (16). A reservation then waits for a free entry, which an older job
+       gives back, because every older job has finished reserving.
    * - source
      - The source read (8n beats) through requester 4, sent only after the
        reservation.
@@ -55,8 +60,8 @@ younger jobs of its sequence are marked. Waiting in the append path instead mean
 that a marked job never reads the pair. Every tracker entry belongs to a slot of
 the append path, so this check sees every reservation that could hold the read.
 
-Source beats are written into a 128 x 512-bit source buffer (``bza_ram_1r1w``)
-at slot x 32 + beat as they arrive. Two pipeline stages behind the buffer write,
+Source beats are written into a 192 x 512-bit source buffer (``bza_ram_1r1w``,
+``SRC_RAM_DEPTH``) at slot x 32 + beat as they arrive. Two pipeline stages behind the buffer write,
 every beat is checked for an exponent field of 255 and its largest magnitude is
 taken. Only the beats of the token that opens a page update the slot's K and V
 maximum.
@@ -89,7 +94,7 @@ Bypass buffer
 -------------
 
 The bypass buffer holds the quantized K and V of every slot as 32-byte quarters in
-flops (4 slots x 4 tokens x 2 x 4 quarters, 32 kbit). The lookups on
+flops (6 slots x 4 tokens x 2 x 4 quarters, 48 kbit). The lookups on
 ``bza_bypass_if`` are combinational, which the token merge relies on: ``k_ready``,
 ``k_data``, ``k_scale`` and ``v_scale`` follow ``k_job`` and ``k_index`` in the
 same cycle, and ``v_data`` follows ``v_job`` and ``v_index``. The merge asserts
@@ -247,10 +252,10 @@ Neither build has a path with negative slack.
      - Slack
      - Worst path
    * - ``bza_append`` (``make synth-append``)
-     - 390,986
-     - 50,772.0
-     - 8
-     - +0.73 ns
+     - 556,246
+     - 71,908.5
+     - 16
+     - +0.70 ns
      - registered source beat (``check_data``) through the value check to the
        group maxima (``max_group``)
    * - ``bza_tracker`` (``make synth-tracker``)
@@ -261,11 +266,18 @@ Neither build has a path with negative slack.
      - ``write_check.job`` through the match of the checking job's entries and
        the age matrix to ``write_check.hold``
 
-The bypass buffer takes 251,938 cells of the append build, because its 32 kbit
+The bypass buffer takes 389,812 cells of the append build, because its 48 kbit
 are flops behind three read multiplexers. The 32 quantizer lanes and the two
-dividers (``quant``) take 81,971 cells. The 8 macros are the source buffer, 128 x
-512 bits as 128 x 64 fakeregfile tiles. Every path of the dividers and the
-quantizer lanes has more slack than the worst path in the table.
+dividers (``quant``) take 85,289 cells. The 16 macros are the source buffer, 192 x
+512 bits as two rows of eight 128 x 64 fakeregfile tiles, of which the second row
+uses its first 64 words. Every path of the dividers and the quantizer lanes has
+more slack than the worst path in the table.
+
+The token merge's lookup is not among the paths that the build prints. Its worst
+path in the ``make synth-append`` netlist, read with ``report_checks`` from the
+``bypass`` inputs, runs from ``k_job`` through the slot match and the 24-way select
+of slot and token to ``k_data``. It takes 0.57 ns and has +1.23 ns of slack with the
+external delays above.
 
 The tracker's check ports are combinational, as the hub and the KV burst issue
 expect. A check takes 0.43 ns from its inputs to ``hold`` in the tracker build, and

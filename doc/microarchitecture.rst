@@ -585,7 +585,8 @@ append path writes K lines, V lines and the scale pair through
 is sent, and frees an entry when the last B response of its range
 returns. It reports its own faults on ``err[ERR_SRC_APPEND]``, pulses
 ``append_start`` when it takes a job and ``append_done`` (committed flag and
-saturation count) when the append can no longer write.
+saturation count) when the append can no longer write. It holds up to
+``BYPASS_JOBS`` (6) append jobs at once, one per slot.
 
 A failed append pulses ``append_failed`` to the scheduler and the job queue. The
 job queue sets, within ``DEP_MARK_LATENCY`` cycles, the ``job_kill`` and
@@ -646,7 +647,7 @@ in which it drives ``v_job`` and ``v_index``, so the append path must answer bot
 lookups in the same cycle. The merge marks these cycles with ``k_take`` and
 ``v_take``. The append path keeps a job's bypass data unchanged from ``k_ready``
 until the V pull of the job's last appended token or the job's ``job_end``, in
-``BYPASS_JOBS`` slots. A slot may take the next job once the K of its last token
+its slot. A slot may take the next job once the K of its last token
 has been taken, while that V pull is still owed (:doc:`append`, slot freeing). A killed job's
 kill token replaces its bypass tokens as it does memory tokens.
 
