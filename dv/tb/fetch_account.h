@@ -74,7 +74,7 @@ class FetchReports {
   uint64_t append_freed_before_end() const { return freed_before_end_; }
 
  private:
-  static constexpr int kSlots = 4;
+  static constexpr int kSlots = 6;  // BYPASS_JOBS of the design
   static constexpr int kJobs = 64;
 
   struct AppendJob {
