@@ -146,7 +146,7 @@ model:
 	@set -e; for m in model/*.m; do \
 	  name=$$(basename $$m .m); \
 	  echo "model: $$name"; \
-	  rumur --output $(BUILD)/model/$$name.c $$m; \
+	  rumur --threads 2 --output $(BUILD)/model/$$name.c $$m; \
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name; \
 	done
