@@ -3,6 +3,8 @@
 -- job 1 (same sequence) is released later; its walker and append path read
 -- scale pair P and its KV stream reads line 16, all behind job 0's writes
 -- job 2 (another sequence) sends a walker read that may queue behind job 1's
+-- the job queue and the query loader hold their answers until job 0's writes
+-- and job 1's partition are done, while job 0's source read needs a region
 
 const
   PORT_LIMIT: 8;
@@ -14,7 +16,9 @@ const
   KV_AFTER: 7;
   KV_BURSTS: KV_BEFORE + 1 + KV_AFTER;
   TRACKED_BURST: KV_BEFORE;
-  OTHER_READS: 3;
+  OTHER_READS: 1;
+  META_REGIONS: 2;
+  HOLDING_REGION_CAP: META_REGIONS - 1;
 
 type
   kv_index_t: 0 .. KV_BURSTS;
@@ -22,19 +26,25 @@ type
   queue_count_t: 0 .. QUEUE_DEPTH;
   queue_index_t: 0 .. QUEUE_DEPTH - 1;
   other_count_t: 0 .. OTHER_READS;
+  region_count_t: 0 .. META_REGIONS + 1;
 
-  -- metadata reads followed one by one
-  read_t: enum { SOURCE_0, SOURCE_1, APPEND_SCALE_1, WALK_SCALE_1, WALK_2 };
-  read_state_t: enum { READ_ABSENT, READ_WAITING, READ_QUEUED, READ_OUTSTANDING, READ_RETURNED };
+  -- metadata reads followed one by one; an arrived answer waits in its
+  -- region until its requester reads it out
+  read_t: enum { SOURCE_0, SOURCE_1, APPEND_SCALE_1, WALK_SCALE_1, WALK_2,
+                 DESCRIPTOR, QUERY };
+  read_state_t: enum { READ_ABSENT, READ_WAITING, READ_QUEUED, READ_OUTSTANDING,
+                       READ_ARRIVED, READ_RETURNED };
   queue_entry_t: enum { ENTRY_SOURCE_0, ENTRY_SOURCE_1, ENTRY_APPEND_SCALE_1,
-                        ENTRY_WALK_SCALE_1, ENTRY_WALK_2, ENTRY_OTHER };
+                        ENTRY_WALK_SCALE_1, ENTRY_WALK_2, ENTRY_DESCRIPTOR,
+                        ENTRY_QUERY, ENTRY_OTHER };
   requester_t: enum { REQUESTER_SOURCE, REQUESTER_APPEND, REQUESTER_WALKER, REQUESTER_KV };
   range_t: enum { RANGE_SCALE_P, RANGE_LINE_16, RANGE_LINE_17 };
   write_state_t: enum { WRITE_WAITING, WRITE_SENT, WRITE_ACKED };
 
   read_return_t: enum { RETURN_NONE, RETURN_KV, RETURN_OTHER,
                         RETURN_SOURCE_0, RETURN_SOURCE_1, RETURN_APPEND_SCALE_1,
-                        RETURN_WALK_SCALE_1, RETURN_WALK_2 };
+                        RETURN_WALK_SCALE_1, RETURN_WALK_2, RETURN_DESCRIPTOR,
+                        RETURN_QUERY };
   write_return_t: enum { ACK_NONE, ACK_SCALE_P, ACK_LINE_16, ACK_LINE_17 };
 
 var
@@ -52,6 +62,7 @@ var
   kv_returned: kv_index_t;
   kv_consumed: kv_index_t;
   others_outstanding: other_count_t;
+  others_arrived: other_count_t;
   prefer_metadata: boolean;
   metadata_passed: 0 .. 2;
   kv_passed: 0 .. 2;
@@ -73,6 +84,8 @@ begin
   case ENTRY_SOURCE_1: return SOURCE_1;
   case ENTRY_APPEND_SCALE_1: return APPEND_SCALE_1;
   case ENTRY_WALK_SCALE_1: return WALK_SCALE_1;
+  case ENTRY_DESCRIPTOR: return DESCRIPTOR;
+  case ENTRY_QUERY: return QUERY;
   end;
   return WALK_2;
 end;
@@ -84,6 +97,8 @@ begin
   case SOURCE_1: return ENTRY_SOURCE_1;
   case APPEND_SCALE_1: return ENTRY_APPEND_SCALE_1;
   case WALK_SCALE_1: return ENTRY_WALK_SCALE_1;
+  case DESCRIPTOR: return ENTRY_DESCRIPTOR;
+  case QUERY: return ENTRY_QUERY;
   end;
   return ENTRY_WALK_2;
 end;
@@ -95,6 +110,8 @@ begin
   case SOURCE_1: return RETURN_SOURCE_1;
   case APPEND_SCALE_1: return RETURN_APPEND_SCALE_1;
   case WALK_SCALE_1: return RETURN_WALK_SCALE_1;
+  case DESCRIPTOR: return RETURN_DESCRIPTOR;
+  case QUERY: return RETURN_QUERY;
   end;
   return RETURN_WALK_2;
 end;
@@ -102,6 +119,85 @@ end;
 function reads_scale_p(r: read_t): boolean;
 begin
   return r = APPEND_SCALE_1 | r = WALK_SCALE_1;
+end;
+
+-- the job queue and the query loader may stop taking answers
+function is_holding_reader(r: read_t): boolean;
+begin
+  return r = DESCRIPTOR | r = QUERY;
+end;
+
+function job_0_written(): boolean;
+begin
+  return write_state[RANGE_SCALE_P] = WRITE_ACKED
+       & write_state[RANGE_LINE_16] = WRITE_ACKED;
+end;
+
+-- the job table stays full until job 0 ends, and both Q sets of the query
+-- loader stay in use until compute ends job 1's partition
+function answer_taken(r: read_t): boolean;
+begin
+  switch r
+  case DESCRIPTOR: return job_0_written();
+  case QUERY: return kv_consumed = KV_BURSTS;
+  end;
+  return true;
+end;
+
+function holds_region(r: read_t): boolean;
+begin
+  return read_state[r] = READ_QUEUED | read_state[r] = READ_OUTSTANDING
+       | read_state[r] = READ_ARRIVED;
+end;
+
+function others_queued(): other_count_t;
+var n: other_count_t;
+begin
+  n := 0;
+  for i: queue_index_t do
+    if i < metadata_count then
+      if metadata_queue[i] = ENTRY_OTHER then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function regions_used(): region_count_t;
+var n: region_count_t;
+begin
+  n := others_queued() + others_outstanding + others_arrived;
+  for r: read_t do
+    if holds_region(r) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function holding_regions(): region_count_t;
+var n: region_count_t;
+begin
+  n := 0;
+  for r: read_t do
+    if is_holding_reader(r) & holds_region(r) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- a hub issue needs room in the address queue and a free region, and a
+-- holding reader also needs room under the cap
+function region_free(): boolean;
+begin
+  return regions_used() < META_REGIONS;
+end;
+
+function holding_may_issue(): boolean;
+begin
+  return region_free() & holding_regions() < HOLDING_REGION_CAP;
 end;
 
 -- tracker check; every tracked range belongs to a job older than job 1
@@ -181,7 +277,8 @@ end;
 function all_done(): boolean;
 begin
   return kv_consumed = KV_BURSTS
-       & others_waiting = 0 & others_outstanding = 0 & metadata_count = 0
+       & others_waiting = 0 & others_outstanding = 0 & others_arrived = 0
+       & metadata_count = 0
        & (forall r: read_t do read_state[r] = READ_RETURNED end)
        & (forall w: range_t do write_state[w] = WRITE_ACKED end);
 end;
@@ -189,6 +286,10 @@ end;
 procedure push_metadata(e: queue_entry_t);
 begin
   assert "metadata queue overflow" metadata_count < QUEUE_DEPTH;
+  assert "hub issue without a free region" region_free();
+  if e = ENTRY_DESCRIPTOR | e = ENTRY_QUERY then
+    assert "holding reader issues over its region cap" holding_may_issue();
+  end;
   metadata_queue[metadata_count] := e;
   metadata_count := metadata_count + 1;
   if e != ENTRY_OTHER then
@@ -210,6 +311,8 @@ begin
   for r: read_t do
     read_state[r] := READ_ABSENT;
   end;
+  read_state[DESCRIPTOR] := READ_WAITING;
+  read_state[QUERY] := READ_WAITING;
   walk_2_first := false;
   kv_entered := 0;
   others_waiting := OTHER_READS;
@@ -224,6 +327,7 @@ begin
   kv_returned := 0;
   kv_consumed := 0;
   others_outstanding := 0;
+  others_arrived := 0;
   prefer_metadata := false;
   metadata_passed := 0;
   kv_passed := 0;
@@ -269,6 +373,8 @@ var
   entered: boolean;
   head: read_t;
   write_sent: boolean;
+  region_open: boolean;
+  read_out: boolean;
 begin
   -- port arbitration on start-of-cycle state; the limits give KV 4 slots
   -- and share 4, and the two queues alternate when both can issue
@@ -300,7 +406,7 @@ begin
 
   -- requesters check the tracker and enter a port queue, one per queue
   -- per cycle; a held read stays in its requester's holding slot
-  metadata_free := metadata_count < QUEUE_DEPTH;
+  metadata_free := metadata_count < QUEUE_DEPTH & region_free();
   entered := false;
 
   holding[REQUESTER_SOURCE] := false;
@@ -336,6 +442,16 @@ begin
     entered := true;
   end;
 
+  region_open := holding_may_issue();
+  for r: read_t do
+    if is_holding_reader(r) & read_state[r] = READ_WAITING then
+      if metadata_free & region_open & !entered then
+        push_metadata(entry_of(r));
+        entered := true;
+      end;
+    end;
+  end;
+
   holding[REQUESTER_KV] := kv_available() & kv_entered = TRACKED_BURST & line_16_held();
   if kv_available() & !holding[REQUESTER_KV] & kv_entered - kv_issued < QUEUE_DEPTH then
     kv_entered := kv_entered + 1;
@@ -369,6 +485,20 @@ begin
     end;
   end;
 
+  -- buffer read-out, one answer per cycle; a holding reader leaves its
+  -- answer in the region until it can take it
+  read_out := false;
+  for r: read_t do
+    if read_state[r] = READ_ARRIVED & answer_taken(r) & !read_out then
+      read_state[r] := READ_RETURNED;
+      read_out := true;
+    end;
+  end;
+  if others_arrived > 0 & !read_out then
+    others_arrived := others_arrived - 1;
+    read_out := true;
+  end;
+
   -- write address and data channels, one write per cycle
   write_sent := false;
   if read_state[SOURCE_0] = READ_RETURNED then
@@ -396,6 +526,7 @@ begin
     kv_returned := kv_returned + 1;
   case RETURN_OTHER:
     others_outstanding := others_outstanding - 1;
+    others_arrived := others_arrived + 1;
   case RETURN_NONE:
   else
     for r: read_t do
@@ -403,7 +534,7 @@ begin
         if reads_scale_p(r) then
           assert "scale pair read returned stale data" scale_p_written;
         end;
-        read_state[r] := READ_RETURNED;
+        read_state[r] := READ_ARRIVED;
       end;
     end;
   end;
@@ -462,6 +593,16 @@ invariant "metadata over its share of the port"
 invariant "port over its outstanding limit"
   kv_outstanding() + metadata_outstanding() <= PORT_LIMIT;
 
+invariant "response regions over capacity"
+  regions_used() <= META_REGIONS;
+
+invariant "holding readers over their region cap"
+  holding_regions() <= HOLDING_REGION_CAP;
+
+invariant "every region held by a holding reader while the source read waits"
+  !(read_state[SOURCE_0] = READ_WAITING | read_state[SOURCE_1] = READ_WAITING)
+  | holding_regions() < META_REGIONS;
+
 invariant "held read in a port queue"
   forall i: queue_index_t do
     i >= metadata_count
@@ -484,3 +625,16 @@ cover "metadata waits for a shared slot"
 
 cover "reorder slots full behind the tracked burst"
   kv_issued - kv_consumed = REORDER_SLOTS & kv_consumed = TRACKED_BURST;
+
+cover "source read waits for a region"
+  (read_state[SOURCE_0] = READ_WAITING | read_state[SOURCE_1] = READ_WAITING)
+  & !region_free();
+
+cover "holding reader waits at its region cap"
+  (read_state[DESCRIPTOR] = READ_WAITING | read_state[QUERY] = READ_WAITING)
+  & region_free() & holding_regions() = HOLDING_REGION_CAP;
+
+cover "answer left in its region by a holding reader"
+  exists r: read_t do
+    is_holding_reader(r) & read_state[r] = READ_ARRIVED & !answer_taken(r)
+  end;
