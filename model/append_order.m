@@ -5,7 +5,7 @@
 
 const
   JOB_COUNT: 3;
-  TRACKER_ENTRIES: 3;
+  TRACKER_ENTRIES: 2;
   BYPASS_SLOTS: 2;
   FAULT_LIMIT: 2;
   ABORT_LIMIT: 1;
@@ -36,11 +36,10 @@ var
   fetch_killed: array [job_t] of boolean;
   cause: array [job_t] of status_t;
   dependency_failed: array [job_t] of boolean;
-  reported_status: array [job_t] of status_t;
-  reported_committed: array [job_t] of boolean;
 
   reserved: array [address_t] of boolean;
   bypass_held: array [job_t] of boolean;
+  token_taken: array [job_t] of boolean;
   -- append-failed flag, kept as the ring position of the oldest failed append
   failed_from: array [sequence_t] of writer_t;
   release_gate: array [job_t] of boolean;
@@ -228,6 +227,52 @@ begin
   end;
 end;
 
+-- a job ends once its fetch is done and the merge has taken its appended
+-- token, or a kill token has replaced it
+function job_ended(j: job_t): boolean;
+begin
+  return fetch_finished(j) & (token_taken[j] | fetch_killed[j] | !bypass_held[j]);
+end;
+
+function append_reads_answered(j: job_t): boolean;
+begin
+  return !in_flight[j][SOURCE_READ] & !in_flight[j][SCALE_READ];
+end;
+
+-- append_done: every write answered, or the append failed and released
+function append_done(j: job_t): boolean;
+begin
+  if append_state[j] = APPEND_COMMITTED then
+    return true;
+  end;
+  return append_state[j] = APPEND_FAILED
+       & forall k: request_t do
+           !is_write(k) | !uses(j, k) | (!in_flight[j][k] & !reserved[target(j, k)])
+         end;
+end;
+
+-- the merge takes a ready token, and a slot is freed, in the step in which
+-- the last condition is met; a later take or free only delays younger grants
+procedure advance_bypass();
+begin
+  for j: job_t do
+    if job_state[j] = JOB_RUNNING & bypass_held[j] & !token_taken[j]
+       & !fetch_killed[j] & fetch_finished(j)
+       & request[j][SOURCE_READ] = REQUEST_DONE
+       & (!uses(j, SCALE_READ) | request[j][SCALE_READ] = REQUEST_DONE)
+       & (append_state[j] = APPEND_RESERVED | append_state[j] = APPEND_COMMITTED) then
+      token_taken[j] := true;
+    end;
+    if bypass_held[j] & append_done(j) & append_reads_answered(j)
+       & (token_taken[j] | (fetch_killed[j] & fetch_finished(j))) then
+      cover "bypass slot freed before the completion record"
+        job_state[j] = JOB_RUNNING;
+      bypass_held[j] := false;
+      token_taken[j] := false;
+    end;
+  end;
+end;
+
 -- failure handling
 
 procedure kill_fetch(j: job_t);
@@ -321,7 +366,7 @@ end;
 -- completion record
 
 procedure write_completion(j: job_t);
-var committed: boolean;
+var committed: boolean; reported_status: status_t;
 begin
   assert "completion written twice" job_state[j] != JOB_COMPLETE;
   assert "completion with a transfer outstanding" quiet(j);
@@ -331,14 +376,13 @@ begin
   -- a dependency failure clears committed even after the last write response
   committed := append_state[j] = APPEND_COMMITTED & !dependency_failed[j];
   if cause[j] = STATUS_NONE then
-    reported_status[j] := STATUS_OK;
+    reported_status := STATUS_OK;
   else
-    reported_status[j] := cause[j];
+    reported_status := cause[j];
   end;
-  reported_committed[j] := committed;
 
   -- data
-  if reported_status[j] = STATUS_OK then
+  if reported_status = STATUS_OK then
     for k: request_t do
       if is_fetch(k) & uses(j, k) then
         assert "stale or unwritten data used"
@@ -362,23 +406,30 @@ begin
       end;
   end;
   assert "dependency status reported with a committed append"
-    !(reported_status[j] = STATUS_DEPENDENCY & committed);
+    !(reported_status = STATUS_DEPENDENCY & committed);
   assert "dependency status without a failed older append"
-    reported_status[j] != STATUS_DEPENDENCY | older_append_failed(j);
+    reported_status != STATUS_DEPENDENCY | older_append_failed(j);
   assert "reserved append lost to an abort"
     !aborted_after_reservation[j] | append_fault[j] | older_append_failed(j) | committed;
 
   cover "abort after reservation reported committed"
     aborted_after_reservation[j] & committed;
-  cover "dependency status" reported_status[j] = STATUS_DEPENDENCY;
-  cover "error status" reported_status[j] = STATUS_ERROR;
+  cover "dependency status" reported_status = STATUS_DEPENDENCY;
+  cover "error status" reported_status = STATUS_ERROR;
   cover "younger job completes OK after reading the appended line"
-    j = 1 & reported_status[j] = STATUS_OK;
+    j = 1 & reported_status = STATUS_OK;
 
-  bypass_held[j] := false;
+  -- fields that no later step reads are cleared to keep the state space small
+  assert "completion record before the bypass slot is freed" !bypass_held[j];
   job_state[j] := JOB_COMPLETE;
+  undefine dependency_failed[j];
+  undefine append_fault[j];
+  undefine aborted_after_reservation[j];
   for k: request_t do
     undefine read_value[j][k];
+    if uses(j, k) then
+      request[j][k] := REQUEST_DONE;
+    end;
   end;
 end;
 
@@ -440,9 +491,8 @@ begin
   fetch_killed[j] := false;
   cause[j] := STATUS_NONE;
   dependency_failed[j] := false;
-  undefine reported_status[j];
-  undefine reported_committed[j];
   bypass_held[j] := false;
+  token_taken[j] := false;
   release_gate[j] := j != 1;
   reservation_note[j] := false;
   own_failure[j] := false;
@@ -484,14 +534,18 @@ end;
 ruleset j: job_t do
 
   -- scheduler
+  -- the grant of an append job waits for a free bypass slot and takes it;
+  -- a job that is dropped at its start is never granted
   rule "admit"
     job_state[j] = JOB_QUEUED & release_gate[j]
+    & (failed_from[sequence_of(j)] < j | fetch_killed[j] | bypass_used() < BYPASS_SLOTS)
   ==>
   begin
     job_state[j] := JOB_RUNNING;
     if failed_from[sequence_of(j)] < j then
       fail_dependent(j);
     elsif !fetch_killed[j] then
+      bypass_held[j] := true;
       for k: request_t do
         if is_fetch(k) & uses(j, k) then
           request[j][k] := REQUEST_PENDING;
@@ -521,16 +575,15 @@ ruleset j: job_t do
   rule "reserve"
     job_state[j] = JOB_RUNNING & append_state[j] = APPEND_WAITING
     & entries_used() + entries_needed(j) <= TRACKER_ENTRIES
-    & bypass_used() < BYPASS_SLOTS
   ==>
   begin
+    assert "reservation without a bypass slot" bypass_held[j];
     for k: request_t do
       if is_write(k) & uses(j, k) then
         assert "range reserved twice" !reserved[target(j, k)];
         reserved[target(j, k)] := true;
       end;
     end;
-    bypass_held[j] := true;
     append_state[j] := APPEND_RESERVED;
     if exists k: job_t do k > j & sequence_of(k) = sequence_of(j) end then
       reservation_note[j] := true;
@@ -552,6 +605,7 @@ ruleset j: job_t do
     ==>
     begin
       assert "write to a range the job does not own" reserved[target(j, k)];
+      assert "write after the bypass slot was freed" bypass_held[j];
       request[j][k] := REQUEST_SENT;
       in_flight[j][k] := true;
     end;
@@ -563,6 +617,9 @@ ruleset j: job_t do
     ==>
     begin
       assert "job reads a range it writes" writer_of(target(j, k)) != j;
+      if k = SCALE_READ then
+        assert "append read after the bypass slot was freed" bypass_held[j];
+      end;
       assert "read overtakes an older write" !older_write_open(j, target(j, k));
       if is_fetch(k) then
         assert "KV data read after an older append failed" !older_append_failed(j);
@@ -594,6 +651,7 @@ ruleset j: job_t do
           end;
         end;
         receive(j, k, outcome, value);
+        advance_bypass();
       end;
     end;
 
@@ -601,7 +659,7 @@ ruleset j: job_t do
 
   -- completion records of one sequence are written in ring order
   rule "complete"
-    job_state[j] = JOB_RUNNING & quiet(j) & fetch_finished(j)
+    job_state[j] = JOB_RUNNING & quiet(j) & job_ended(j)
     & (append_state[j] = APPEND_COMMITTED | append_state[j] = APPEND_FAILED)
     & forall i: job_t do
         i >= j | sequence_of(i) != sequence_of(j) | job_state[i] = JOB_COMPLETE
@@ -628,12 +686,13 @@ ruleset j: job_t do
       end;
       kill_fetch(j);
     end;
+    advance_bypass();
   end;
 
 end;
 
 rule "restart after every completion"
-  forall j: job_t do job_state[j] = JOB_COMPLETE end
+  forall j: job_t do job_state[j] = JOB_COMPLETE & !bypass_held[j] end
 ==>
 begin
   reset_model();
@@ -680,11 +739,17 @@ cover "reservation waits for tracker entries"
     & entries_used() + entries_needed(j) > TRACKER_ENTRIES
   end;
 
-cover "reservation waits for a bypass slot"
+cover "grant waits for a bypass slot"
   exists j: job_t do
-    job_state[j] = JOB_RUNNING & append_state[j] = APPEND_WAITING
-    & bypass_used() = BYPASS_SLOTS
+    job_state[j] = JOB_QUEUED & release_gate[j] & !fetch_killed[j]
+    & failed_from[sequence_of(j)] >= j & bypass_used() = BYPASS_SLOTS
   end;
+
+cover "bypass slot taken by a younger job before an older record"
+  exists i: job_t do exists j: job_t do
+    i < j & job_state[i] = JOB_RUNNING & !bypass_held[i] & bypass_held[j]
+    & bypass_used() = BYPASS_SLOTS
+  end end;
 
 cover "held job released by the append-failed flag"
   job_state[1] = JOB_QUEUED & release_gate[1] & failed_from[SEQUENCE_A] = 0;
