@@ -6,13 +6,14 @@ a sequence only after the older job's append has reserved its ranges in the
 write tracker. The tracker parks any read that overlaps a reservation of an
 older job until the write response returns. The append-failed flag ends the
 later jobs of a sequence when an append fails. These rules, and the port
-queues, holding slots and burst limits that carry the reads, are checked with
-two Murphi models before the tracker RTL is written:
+queues, holding slots, response regions and burst limits that carry the reads,
+are checked with two Murphi models:
 
 * ``model/append_order.m`` is a message model of the jobs, the scheduler, the
-  tracker and memory.
+  tracker, the bypass slots and memory.
 * ``model/port_pipeline.m`` is a cycle model of one read port with its KV and
-  metadata queues, the requesters' holding slots and the tracker.
+  metadata queues, the requesters' holding slots, the metadata response regions
+  and the tracker.
 
 Both are explored exhaustively by rumur. The rules that the models needed are
 listed at the end of this document, together with the cases that each
@@ -21,22 +22,18 @@ counterexample adds to the top-level tests.
 Running the models
 ------------------
 
-``make model`` runs the following commands from the repository root. They are
-not part of CI.
+``make model`` runs the following commands from the repository root for every
+model in ``model/``. They are not part of CI.
 
 .. code-block:: sh
 
-   command -v rumur >/dev/null 2>&1 || { echo "model: rumur not found (Debian package rumur)" >&2; exit 1; }
-   mkdir -p build/model
-   for m in append_order port_pipeline; do
-     rumur --output build/model/$m.c model/$m.m || exit 1
-     gcc -O2 -mcx16 -o build/model/$m build/model/$m.c -lpthread || exit 1
-     build/model/$m || exit 1
-   done
+   rumur --threads 2 --output build/model/$m.c model/$m.m
+   gcc -O2 -mcx16 -o build/model/$m build/model/$m.c -lpthread
+   build/model/$m
 
 A verifier exits with a non-zero status on a failed invariant or assertion, an
 error statement, a deadlock, or a cover property that is never reached, so the
-commands fail in each of these cases and when rumur is missing. Rumur's default
+target fails in each of these cases and when rumur is missing. Rumur's default
 deadlock check is used: a state in which every enabled rule leaves the state
 unchanged is a deadlock. Each model returns to its start state once all work is
 done, so the final state is not reported as a deadlock. Generated C and
@@ -75,8 +72,21 @@ and job 2 to sequence B.
      - one older context line
 
 K and V lines of one position behave alike, so each position is one line. The
-tracker has 3 entries against 4 ranges wanted at once, and the bypass buffer
-has 2 slots against 3 jobs, so reservations collide on both.
+bypass buffer has 2 slots against 3 jobs, and the tracker has 2 entries against
+the 3 ranges that the two slot holders can want at once, so grants collide on
+the slots and reservations on the entries.
+
+The start of a job in the model is its grant. A job that the scheduler starts
+takes a free bypass slot, and waits at its start while both are taken. A job
+that is dropped at its start (marked by the append-failed flag, or aborted
+while held) takes none. The job then reserves all its ranges in one step once
+the tracker has room for them, and holds its slot while it waits. The token
+merge takes the job's appended token once the job's fetch reads are answered
+and the token is quantized, which needs its source and scale reads. The slot is
+freed once the append is done (every write answered, or the append failed and
+released its ranges), no append read is outstanding, and either the merge has
+taken the token or the job's fetch was killed and has ended. The take and the
+freeing happen in the step in which their last condition is met.
 
 Every source read, scale read, scale write, line write, walker read and KV read
 is a message from a job to memory. Memory takes any outstanding request in any
@@ -91,8 +101,9 @@ expects it in its present state, and any other arrival is an error.
 There are four start states: job 0 opens page P or not, and an abort is
 allowed or not. The run without an abort is needed because an enabled abort
 rule would otherwise hide a deadlock that only an abort can break. Fields that
-carry no information in a state (read data before the read, the completion
-record before completion) are undefined.
+carry no information in a state (read data before the read and after the
+completion record, the observer flags of a completed job) are undefined, and
+the requests of a completed job are all marked answered.
 
 Message model checks
 ~~~~~~~~~~~~~~~~~~~~
@@ -107,7 +118,9 @@ Message model checks
      - A write is sent only for a range its job has reserved. A range stays
        reserved while a write to it is in flight. Only a job with a reserved
        or failed append holds a range. Tracker entries and bypass slots never
-       exceed their capacity. No job reads a range it writes.
+       exceed their capacity. No job reads a range it writes. A job reserves,
+       sends an append write and sends its scale read only while it holds its
+       bypass slot.
    * - data
      - A job that completes with OK status used, for every read, the value of
        the latest older write, never content from before that write or from a
@@ -119,7 +132,8 @@ Message model checks
        append of its sequence has failed.
    * - completion
      - Every job writes exactly one completion record, with a status, after its
-       last transfer and with no range reserved. Deadlock freedom then gives
+       last transfer, with no range reserved and after its bypass slot is
+       freed. Deadlock freedom then gives
        completion of every job, because every rule other than the restart
        moves some field forward in a finite order.
    * - append committed
@@ -133,9 +147,11 @@ Message model checks
 
 Cover properties confirm that each collision is reached: line 16 and scale
 pair P parked behind job 0's reservations, a reservation waiting for tracker
-entries and for a bypass slot, a held job started by the flag, a dependency
-failing a reserved append, a scale read failing the append after the next job
-was started, and an abort after reservation reported as committed.
+entries, a start waiting for a bypass slot, a slot freed before its job's
+completion record and a younger job holding a slot while an older job has not
+written its record, a held job started by the flag, a dependency failing a
+reserved append, a scale read failing the append after the next job was
+started, and an abort after reservation reported as committed.
 
 Pipeline model
 --------------
@@ -163,18 +179,32 @@ cycle t is seen by checks from cycle t+1.
    * - queues
      - A metadata queue and a KV queue, 2 entries each. A request enters a
        queue only after it has passed the tracker check.
+   * - response regions
+     - ``META_REGIONS`` regions, set to 2. A metadata read takes a region when
+       it enters the metadata queue and frees it when its requester reads the
+       answer out, one answer per cycle. Its burst counts against the port from
+       its AR to its return, so the slot is free while the answer waits.
+   * - holding readers
+     - The job queue (a descriptor read) and the query loader (a Q read) enter
+       the metadata queue only while they hold fewer than
+       ``HOLDING_REGION_CAP`` regions together, set to ``META_REGIONS`` - 1.
+       The job queue reads its answer out only once job 0's writes have
+       returned, because the job table stays full until job 0 ends. The query
+       loader reads its answer out only once compute has consumed job 1's last
+       KV burst, because both of its Q sets are in use until then.
    * - requesters
      - Source reads (never checked), append scale reads, walker reads and the
        KV stream, each in order. A read that fails the check stays in its
-       requester's holding slot and is checked again every cycle.
+       requester's holding slot and is checked again every cycle. These
+       requesters read every answer out as soon as it has arrived.
    * - KV stream
      - 2 bursts before the burst of line 16 and 7 after it, in token order.
        Each burst takes one of 8 reorder slots until compute consumes it.
        Compute consumes in order and takes the line-16 burst only once the
        walker has returned scale pair P.
    * - other metadata
-     - 3 untracked reads (descriptor, block table, Q) that compete for the
-       metadata queue and its slots.
+     - 1 untracked read (a block-table line of the walker) that competes for
+       the metadata queue, its regions and its slots.
    * - jobs
      - Job 0 has reserved scale pair P and line 16 before the first cycle and
        writes both after its source returns. Job 1 is started later. Its
@@ -189,19 +219,36 @@ A read of line 16 or scale pair P is issued only after the write response of
 job 0 for that range and returns job 0's data. A source read never waits in a
 holding slot, and no held read is ever in a port queue. Metadata never holds
 more than 4 bursts and the port never more than 8. While both queues can
-issue, neither is passed by more than one burst of the other. The deadlock
-check shows that every read issues and all work completes, since the workload
-is finite and every cycle that changes the state moves some field forward.
-Cover properties confirm that job 2's walker read waits behind job 1's held
-read, that the KV stream and the append path hold reads, that metadata waits
-for a slot while KV holds more than its 4, and that the reorder slots fill up
-behind the line-16 burst.
+issue, neither is passed by more than one burst of the other. No read enters
+the metadata queue without a free region, and the holding readers never hold
+more than ``HOLDING_REGION_CAP`` regions. While a source read waits, at least
+one region is held by a reader that takes every answer, or is free. The
+deadlock check shows that every read issues and all work completes, so job 0's
+source read gets a region, since the workload is finite and every cycle that
+changes the state moves some field forward. Cover properties confirm that job
+2's walker read waits behind job 1's held read, that the KV stream and the
+append path hold reads, that metadata waits for a slot while KV holds more
+than its 4, that the reorder slots fill up behind the line-16 burst, that a
+source read waits for a region, that a holding reader waits at the cap while a
+region is free, and that a holding reader leaves an answer in its region.
+
+With ``HOLDING_REGION_CAP`` set to ``META_REGIONS`` the model fails. In the
+shortest trace (6 cycles) the descriptor read takes one region, job 0's source
+read is sent, and the Q read takes the other in the same cycle, so the source
+read waits with both regions held by readers that wait for job 0. With the
+invariant on the waiting source read left out, the deadlock check fails after
+8 cycles: job 1 is started, its walker and append scale reads and its KV burst
+of line 16 are held by job 0's reservations, both regions hold answers that
+their readers will not take before job 0's writes and job 1's partition, and
+job 0's source read waits for a region. The same trace defeats a cap of one region for each holding reader.
 
 Results
 -------
 
-Measured with rumur 2025.02.02, generated for two threads and run on two cores
-of a 2.0 GHz Xeon host that was shared with other work.
+Measured by ``make model`` with rumur 2025.02.02, generated for two threads
+and run on a host of 8 cores that was shared with other work. Run times vary
+with the load on the host. The lower figure is from a run of ``make model``,
+the higher from runs of the same verifiers under a heavier load.
 
 .. list-table::
    :header-rows: 1
@@ -212,21 +259,25 @@ of a 2.0 GHz Xeon host that was shared with other work.
      - state size
      - run time
    * - ``append_order.m``
-     - 2,149,387
-     - 9,093,398
-     - 280 bits
-     - 90 s to 130 s
+     - 2,886,715
+     - 13,962,758
+     - 271 bits
+     - 140 s to 211 s
    * - ``port_pipeline.m``
-     - 91,064
-     - 481,838
-     - 79 bits
-     - 13 s to 22 s
+     - 216,083
+     - 940,914
+     - 87 bits
+     - 43 s to 44 s
 
-Neither model was cut to meet the five-minute limit. A message model with two
-aborts per run took 202 s on the same host, and adding rumur's liveness check
-to the message model doubled its run time, so both were left out. The
-liveness check adds nothing here because, as noted above, no rule sequence
-can loop without completing work.
+Both models finish inside the five-minute limit. To stay inside it, the
+pipeline model sends the two holding reads from the first cycle (see below),
+and the message model takes the bypass token and frees a bypass slot in the
+step that meets their last condition rather than in a step of their own. With
+the holding reads sent at a chosen cycle, as the source and walker reads are,
+the pipeline model reached 973,406 states and took 519 s. A message model with
+two aborts per run, and rumur's liveness check on the message model, were left
+out for their run time. The liveness check adds nothing here because, as noted
+above, no rule sequence can loop without completing work.
 
 What the models leave out
 -------------------------
@@ -242,14 +293,37 @@ the model write the same range, so a second append to a position that an
 older job of the sequence has appended (a rewritten draft token) is not
 covered. The specification must say how two such writes are ordered.
 
+The bypass slots follow the append path's rule for freeing, with three
+simplifications. The start of a job stands for its grant, and jobs may start
+in any order, while the scheduler grants partitions in release order, so a
+first partition that waits for a slot also holds back the grants behind it. A
+job reserves all its ranges in one step, while the append path reserves one
+range per handshake in the order in which the slots were taken. The V pull
+that is still owed after the slot is freed, and the wait of the next job in
+that slot before it quantizes, are not modelled, because the model holds no
+bypass data.
+
 The pipeline model leaves out errors and aborts (the message model covers
 them), the three other ports, beats within a burst, write-channel
 backpressure, and memory latency bounds. KV bursts return in issue order among
 themselves, and only metadata returns out of order. Requesters enter the
-metadata queue by fixed priority (source, append scale, walker, others), so
-waiting before queue entry is not bounded by the model. Job 0's reservation is
-in the tracker before the first cycle, so the timing of the scheduler's
-release against the tracker write is covered only by the message model.
+metadata queue by fixed priority (source, append scale, walker, others, job
+queue, query loader), so waiting before queue entry is not bounded by the
+model. The two holding reads are waiting from the first cycle rather than sent
+at a chosen cycle, which keeps the model inside the time limit. Job 0's
+reservation is in the tracker before the first cycle, so the timing of the
+scheduler's release against the tracker write is covered only by the message
+model.
+
+The port has 2 response regions instead of ``META_REGIONS`` (8), each holding
+reader has one read, and an answer is read out in one cycle. With 2 regions
+the metadata share of 4 bursts is never reached, because every outstanding
+burst also holds a region. The choice of port by the hub (the first port at
+or after the requester's pointer with a slot and a region), the combiner's
+bursts on the same ports, and the round robin of the buffer read-out are left
+out. That the walker and the append path take every answer, and that a
+holding reader takes its answers once the job it waits for has moved on, are
+assumptions of the model and are not checked by it.
 
 Rules for the specification
 ---------------------------
@@ -298,10 +372,22 @@ Completion:
 #. A completion record is written only when the job has no transfer
    outstanding and no range reserved.
 
+Bypass slots:
+
+#. The first partition of an append job is granted only with a free bypass
+   slot, which the job takes. The job then waits for its tracker entries while
+   it holds the slot. Every holder of a tracker entry holds a slot, and a
+   slot holder waits only for memory and for the writes of older jobs, so the
+   wait ends.
+#. A slot is freed once the append is done (every write answered, or the
+   append failed and released its ranges), every read of the append path for
+   the job is answered, and either the merge has taken the K of the job's last
+   appended token or the job has ended. The job may still be waiting for its
+   completion record.
+#. A job sends no append read or write after its slot is freed.
+
 Write tracker:
 
-#. A job takes its tracker entries and its bypass slot together at
-   reservation, all or none, and waits for them without holding either.
 #. A failed append releases a range at once when no write to it is outstanding,
    and otherwise at the response of that write.
 #. A read is held only by reservations of older jobs, compared by ring
@@ -329,6 +415,14 @@ Read port:
    reorder slot held after the last beat does not count against the port.
 #. Metadata holds at most 4 of a port's 8 outstanding bursts. KV may hold the
    rest, so it always has at least 4.
+#. A metadata read takes a response region of its port at its issue and holds
+   it until its requester has read the answer out. Its burst slot is freed at
+   the last beat.
+#. On every port, the readers that may stop taking answers (the job queue and
+   the query loader) together hold at most ``META_REGIONS`` - 1 regions. Every
+   other requester takes every answer, so the append path's source read always
+   finds a region in bounded time. A cap for each holding reader on its own
+   is not enough.
 #. When both queues of a port can issue in the same cycle, the port alternates
    between them. Neither queue is passed by more than one burst of the other
    while it can issue.
@@ -443,3 +537,11 @@ adds the test given here, or names the existing test that covers it.
      - A's scale-pair write response delay is swept in one-cycle steps across
        the window in which B's walker read reaches the tracker.
      - B completes OK at every delay.
+   * - holding readers not capped
+     - deadlock: the job queue's and the query loader's answers fill both
+       regions of the port while A's source read waits for one
+     - The stimulus of ``hub_reservation_wait_full_table``: the job table is
+       full of jobs of n = 4 and younger jobs' Q reads are issued while B
+       waits for A's line-16 write response.
+     - No hang, every job completes exactly. A's source read issues while the
+       job queue and the query loader hold at most 7 regions of each port.
