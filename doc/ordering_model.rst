@@ -273,11 +273,14 @@ Both models finish inside the five-minute limit. To stay inside it, the
 pipeline model sends the two holding reads from the first cycle (see below),
 and the message model takes the bypass token and frees a bypass slot in the
 step that meets their last condition rather than in a step of their own. With
-the holding reads sent at a chosen cycle, as the source and walker reads are,
-the pipeline model reached 973,406 states and took 519 s. A message model with
-two aborts per run, and rumur's liveness check on the message model, were left
-out for their run time. The liveness check adds nothing here because, as noted
-above, no rule sequence can loop without completing work.
+the holding reads sent at a chosen cycle, one after the other, as the source
+and walker reads are, the pipeline model reached 641,015 states with no error
+and took 268 s, which is too close to the limit for ``make model``. With each
+holding read sent by an input of its own it reached 973,406 states and took
+519 s. A message model with two aborts per run, and rumur's liveness check on
+the message model, were left out for their run time. The liveness check adds
+nothing here because, as noted above, no rule sequence can loop without
+completing work.
 
 What the models leave out
 -------------------------

@@ -228,7 +228,8 @@ begin
 end;
 
 -- a job ends once its fetch is done and the merge has taken its appended
--- token, or a kill token has replaced it
+-- token, or a kill token has replaced it; the slot of a job that was not
+-- killed is freed only after the take
 function job_ended(j: job_t): boolean;
 begin
   return fetch_finished(j) & (token_taken[j] | fetch_killed[j] | !bypass_held[j]);
@@ -419,8 +420,9 @@ begin
   cover "younger job completes OK after reading the appended line"
     j = 1 & reported_status = STATUS_OK;
 
-  -- fields that no later step reads are cleared to keep the state space small
   assert "completion record before the bypass slot is freed" !bypass_held[j];
+
+  -- fields that no later step reads are cleared to keep the state space small
   job_state[j] := JOB_COMPLETE;
   undefine dependency_failed[j];
   undefine append_fault[j];
@@ -533,9 +535,8 @@ end;
 
 ruleset j: job_t do
 
-  -- scheduler
-  -- the grant of an append job waits for a free bypass slot and takes it;
-  -- a job that is dropped at its start is never granted
+  -- scheduler; the grant of an append job waits for a free bypass slot and
+  -- takes it, and a job that is dropped at its start is never granted
   rule "admit"
     job_state[j] = JOB_QUEUED & release_gate[j]
     & (failed_from[sequence_of(j)] < j | fetch_killed[j] | bypass_used() < BYPASS_SLOTS)
