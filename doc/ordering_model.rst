@@ -72,9 +72,9 @@ and job 2 to sequence B.
      - one older context line
 
 K and V lines of one position behave alike, so each position is one line. The
-bypass buffer has 2 slots against 3 jobs, and the tracker has 2 entries against
-the 3 ranges that the two slot holders can want at once, so grants collide on
-the slots and reservations on the entries.
+bypass buffer has 2 slots against 3 jobs, and the tracker has 2 entries while
+the two slot holders can want 3 ranges at once, so grants collide on the slots
+and reservations on the entries.
 
 The start of a job in the model is its grant. A job that the scheduler starts
 takes a free bypass slot, and waits at its start while both are taken. A job
@@ -267,7 +267,7 @@ the higher from runs of the same verifiers under a heavier load.
      - 216,083
      - 940,914
      - 87 bits
-     - 43 s to 44 s
+     - 40 s to 44 s
 
 Both models finish inside the five-minute limit. To stay inside it, the
 pipeline model sends the two holding reads from the first cycle (see below),
