@@ -715,9 +715,12 @@ with the writes already issued left as they are. When an append fails, the
 append-failed flag of its sequence is set, and every younger job of the sequence
 is marked failed, before any tracker reservation of the failed append is released.
 A marked job issues no further read, drops its held reads and unsent writes, its
-own append fails, and it ends with DEPENDENCY. Reads that it issued before the mark
-stand, so a marked job may have read KV data, but never a range that the failed
-append reserved. While the flag is set, every job of the sequence that is
+own append fails, and it ends with DEPENDENCY. This includes the reads of its
+append (block-table entries, source tokens, and a tail scale-pair read that waits
+for an older job's scale write), which a job that is aborted or fails otherwise
+still issues. Reads
+that it issued before the mark stand, so a marked job may have read KV data, but
+never a range that the failed append reserved. While the flag is set, every job of the sequence that is
 younger than the failed append, including jobs that are still waiting, ends with
 DEPENDENCY without reading KV data. Older jobs of the sequence are not affected.
 ``SEQ_CLEAR`` clears the flag.
@@ -895,6 +898,16 @@ round robin, so that neither side can hold the other off. Under the memory model
 job reading, a combine of 120 partitions of 32 rows reads at least 1.5 beats per
 cycle summed over the four ports, from its first scratch read to its last scratch
 beat.
+
+The block's other metadata reads return into response space reserved at issue, 8
+regions of 32 beats per port. Descriptor and Q reads keep their regions until the
+job queue and the query loader take the data, which can wait without bound for the
+scheduler or the score array. Block-table, scale-pair, source and tail scale-pair
+reads are taken as they return. Descriptor and Q reads together hold at most 7
+regions of any port, so every port keeps a region, and with the round robin above a
+metadata burst, for the reads that are taken as they return. If every metadata
+burst ends within 1,024 cycles of its issue, one of these reads is issued within
+10,256 cycles while any of them waits only for a port.
 
 A combine holds back no other job. Partitions of other jobs are computed, written
 and retired while it runs, and only the records of the combining job's own

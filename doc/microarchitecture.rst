@@ -222,36 +222,50 @@ A narrow response carries the 8 bytes in their byte lanes of the 64-byte beat.
 
 .. list-table:: Metadata requesters
    :header-rows: 1
-   :widths: 8 16 60 16
+   :widths: 8 14 40 12 26
 
    * - Index
      - Requester
      - Reads
      - ``req_check``
+     - ``rsp_ready``
    * - 0
      - job queue
      - descriptors, several per burst
      - clear
+     - low while the descriptor register is full
    * - 1
      - walker
      - block-table lines (64 bytes, 16 entries)
      - clear
+     - always high
    * - 2
      - walker
      - scale pairs (narrow, 8 bytes)
      - set
+     - always high
    * - 3
      - query loader
      - Q rows
      - clear
+     - low while the staging set is complete and not yet taken, or an error
+       report waits
    * - 4
      - append path
      - block-table entries of the appended positions, and source tokens
      - clear
+     - always high
    * - 5
      - append path
      - scale pairs of pages that the job appends into but did not open (narrow)
      - set
+     - always high
+
+The job queue and the query loader are the holding readers. Each stops taking
+answers for as long as its consumer stops (the scheduler taking jobs, the score
+array taking the next Q set), which has no bound. The walker and the append path
+never hold: ``rsp_ready`` is tied high, so every beat is taken in the cycle in which
+it is offered. The hub relies on this rule and its checker asserts it.
 
 The partition combiner reads scratch partials on an address path of its own to
 every read port (see Partition combine), not through the hub.
@@ -270,7 +284,9 @@ request that waits on the tracker therefore stalls its own requester and no othe
 A held piece can be issued when its job is not killed (see Kills and reset), its
 check is not held, its requester's order queue has room, and a port can take it. A
 port can take a piece while it has a free burst slot, a free response region and
-room in its two-entry address queue. The hub issues at most one piece per cycle,
+room in its two-entry address queue. A piece of a holding reader also needs the
+port's holding count (``hold_count_q``) below ``META_REGIONS`` - 1, which is 7
+(see Burst slots and response regions). The hub issues at most one piece per cycle,
 from the first such requester in round robin order, starting after the requester
 that issued last. A requester that stays eligible is therefore passed over by at
 most five issues, one for each other requester. Each requester keeps a port pointer, reset to its index modulo
@@ -317,6 +333,35 @@ the hub and the combiner together, by ``meta_count_q``, which counts a burst fro
 the cycle in which the read port takes its address to its last beat (see Read
 engine, merge and row registers).
 
+The holding count of a port is the number of its regions held by pieces of the job
+queue and the query loader together. It rises in the cycle in which such a piece is
+issued to the port and falls in the cycle in which its region is freed, and a
+holding reader's piece goes only to a port whose count is below 7. Every port
+therefore keeps at least one region that is free or held by a walker or append
+piece, and such a region is freed once its piece and the earlier pieces of its
+requester have returned and been read. With the alternation at the port's metadata
+input, one metadata burst of every port stays within reach of the readers that
+never hold, however long the holding readers leave their answers.
+
+A burst of the readers that never hold is issued within a bound, given a bound on
+the memory. Assume that every hub burst ends within T = 1,024 cycles of its issue.
+Then, while a request of requester 1, 2, 4 or 5 is held, is not being dropped, has
+its check clear and has room in its order queue, a piece of one of these four
+requesters is issued within 7T + 16 x 32 x 6 + 16 = 10,256 cycles:
+
+* within T + 3,072 cycles every region that the four requesters held has been read
+  and freed, because each has at most 16 pieces of at most 32 beats in its order
+  queue, all of them return within T, and the port's buffer serves it at least one
+  beat in six cycles;
+* from then on every port keeps a free region that the holding readers cannot take,
+  so the waiting request is eligible in every cycle in which some port has a free
+  slot and room in its address queue, which happens within T of the previous issue;
+* while it is eligible, the round robin lets at most five other issues pass it.
+
+The checker counts the wait only in cycles in which no hub burst is older than T,
+so a memory that breaks the assumption (a test that delays one address range by
+thousands of cycles) does not fail it.
+
 Answers
 ~~~~~~~
 
@@ -337,12 +382,13 @@ own, so it gets ``rsp_err`` only on the beats that returned the error, from the
 error buffer.
 
 The order queue of a requester holds ``META_ORDER_DEPTH`` (16) pieces, issued and
-not yet read, and that of the job queue ``META_DESC_ORDER_DEPTH`` (4). A requester
-that stops taking answers therefore holds at most 16 of the 32 regions and no slot
-once its bursts have returned. The job queue is held to four, because it reads
-descriptors far ahead and takes their answers only as the scheduler accepts jobs.
-Every port has 4 regions more than slots, so all four IDs of a port stay usable
-while at most 4 of its regions hold answers that wait to be read.
+not yet read, and that of the job queue ``META_DESC_ORDER_DEPTH`` (4). The holding
+readers together therefore hold at most 20 of the 32 regions, at most 7 of any one
+port, and no slot once their bursts have returned. The job queue is held to four,
+because it reads descriptors far ahead and takes their answers only as the
+scheduler accepts jobs. Every port has 4 regions more than slots, so all four IDs
+of a port stay usable while at most 4 of its regions hold answers that wait to be
+read.
 
 Kills and reset
 ~~~~~~~~~~~~~~~
@@ -354,12 +400,19 @@ per cycle, with ``rsp_err`` set, undefined data and ``rsp_last`` on the final be
 These beats take no slot and no region. A request of which a piece had been issued
 before the kill thus gets that piece's answer from memory first, and error beats
 for its remaining beats. Once the first error beat has been sent the rest follow,
-even if the kill bit falls. Requesters 0, 4 and 5 are exempt and have their held
-requests issued for a killed job, because the descriptor of a killed job still ends
-that job and an append killed after its reservation still writes. The hub does not
-tell a dependency mark from other kills, so a tail scale-pair read of requester 5
-that the tracker holds is still issued, once the tracker clears it, when an older
-failed append has marked its job.
+even if the kill bit falls.
+
+Requesters 0, 4 and 5 have their held requests issued for a job that is killed but
+not marked, because the descriptor of a killed job still ends that job and an
+append that is aborted or fails otherwise after its reservation still writes.
+Requesters 4 and 5 drop the held requests of a job whose ``job_dep`` bit is set, in
+the same way as a kill drops those of requesters 1 to 3. A marked job's append
+fails with the mark (see Append path and write tracker), and a tail scale-pair read
+that the tracker holds may wait on the very pair that the failed append reserved,
+so it must never leave once that reservation is released. The job queue sets
+``job_dep`` within ``DEP_MARK_LATENCY`` cycles of the ``append_failed`` pulse, before
+the release, so the held read is answered with an error beat, which the failed append
+ignores apart from counting its read as answered. Requester 0 never drops.
 
 Reset clears every holding slot, burst slot, region, order queue, response queue
 and count, and the round robin and port pointers. The memory system is reset with
