@@ -329,6 +329,7 @@ module bza_top
       .retire(retire_fetch),
       .err(err[ERR_SRC_FETCH]),
       .job_kill(job_kill),
+      .job_dep(job_dep),
       .kv_beat(kv_beat),
       .track(track),
       .bypass(bypass)

@@ -14,6 +14,7 @@ module bza_fetch
     bza_retire_if.source retire,
     bza_err_if.source err,
     input logic [NUM_JOBS-1:0] job_kill,
+    input logic [NUM_JOBS-1:0] job_dep,
     output logic [NUM_PORTS-1:0] kv_beat,
     bza_track_if.client track[NUM_READ_CHECKS],
     bza_bypass_if.merge bypass
@@ -240,6 +241,7 @@ module bza_fetch
       .check_last(check_last),
       .hold(check_hold),
       .job_kill(job_kill),
+      .job_dep(job_dep),
       .rsp_valid(rsp_valid),
       .rsp_ready(rsp_ready),
       .rsp_data(rsp_data),

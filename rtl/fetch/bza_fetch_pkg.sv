@@ -36,6 +36,9 @@ package bza_fetch_pkg;
   // the job queue leaves read-ahead descriptors in the hub until the scheduler takes the job,
   // so it is held to four unread bursts to keep the regions for the walker and Q
   localparam int unsigned META_DESC_ORDER_DEPTH = META_SLOTS;
+  // readers that may leave their answers unread without bound, while the others take every beat
+  localparam logic [NUM_META_REQ-1:0] META_HOLDING_READERS = NUM_META_REQ'((1 << META_REQ_DESC)
+      | (1 << META_REQ_QUERY));
   localparam int unsigned RSP_QUEUE_DEPTH = 2;
 
   // issue and merge

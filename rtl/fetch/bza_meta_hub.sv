@@ -17,6 +17,7 @@ module bza_meta_hub
     output logic [ADDR_W-1:0] check_last[NUM_META_REQ],
     input logic [NUM_META_REQ-1:0] hold,
     input logic [NUM_JOBS-1:0] job_kill,
+    input logic [NUM_JOBS-1:0] job_dep,
     output logic [NUM_META_REQ-1:0] rsp_valid,
     input logic [NUM_META_REQ-1:0] rsp_ready,
     output logic [AXI_DATA_W-1:0] rsp_data[NUM_META_REQ],
@@ -44,8 +45,12 @@ module bza_meta_hub
 
   // A descriptor of a killed job still ends that job, and an append killed after its
   // reservation still writes, so the reads of these requesters are issued for killed jobs.
+  // The append reads of a job marked by an older failed append are dropped all the same.
   localparam logic [NUM_META_REQ-1:0] KILL_KEEP = NUM_META_REQ'((1 << META_REQ_DESC)
       | (1 << META_REQ_SOURCE) | (1 << META_REQ_APPEND_SCALE));
+  localparam logic [NUM_META_REQ-1:0] MARK_DROP = NUM_META_REQ'((1 << META_REQ_SOURCE)
+      | (1 << META_REQ_APPEND_SCALE));
+  localparam int unsigned HOLD_COUNT_W = $clog2(META_REGIONS + 1);
 
   // holding slots
   logic [NUM_META_REQ-1:0] held_q;
@@ -59,6 +64,7 @@ module bza_meta_hub
   logic [ROOM_W-1:0] beats[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] split;
   logic [BEAT_IDX_W-1:0] piece_m1[NUM_META_REQ];
+  logic [NUM_META_REQ-1:0] stopped;
   logic [NUM_META_REQ-1:0] killed;
   logic [NUM_META_REQ-1:0] dropping_q;
   logic [NUM_META_REQ-1:0] drop_beat;
@@ -67,6 +73,8 @@ module bza_meta_hub
   // dispatch
   logic [PORT_W-1:0] next_port_q[NUM_META_REQ];
   logic [NUM_PORTS-1:0] port_free;
+  logic [NUM_PORTS-1:0] hold_room;
+  logic [HOLD_COUNT_W-1:0] hold_count_q[NUM_PORTS];
   logic [META_SLOT_W-1:0] free_slot[NUM_PORTS];
   logic [META_REGION_W-1:0] free_region[NUM_PORTS];
   logic [NUM_META_REQ-1:0] port_found;
@@ -154,7 +162,9 @@ module bza_meta_hub
 
     // A killed job's held request is answered here with error beats, after its earlier bursts.
     // Once its first beat is dropped the rest follow, even if the kill bit falls.
-    assign killed[r] = held_q[r] && !KILL_KEEP[r] && (job_kill[held_job_q[r]] || dropping_q[r]);
+    assign stopped[r] = (!KILL_KEEP[r] && job_kill[held_job_q[r]])
+        || (MARK_DROP[r] && job_dep[held_job_q[r]]);
+    assign killed[r] = held_q[r] && (stopped[r] || dropping_q[r]);
     assign drop_beat[r] = killed[r] && order_empty[r] && !inflight_q[r] && !rsp_full[r];
     assign drop_final[r] = drop_beat[r] && held_beats_m1_q[r] == '0;
 
@@ -211,6 +221,20 @@ module bza_meta_hub
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_free
     assign port_free[p] = !(&slot_busy_q[p]) && !(&region_busy_q[p]) && !arq_full[p];
 
+    // The job queue and the query loader may leave their answers unread for as long as their
+    // consumers stop, so together they keep one region of every port free for the others.
+    assign hold_room[p] = hold_count_q[p] < HOLD_COUNT_W'(META_REGIONS - 1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_count_q[p] <= '0;
+      end else begin
+        hold_count_q[p] <= hold_count_q[p]
+            + HOLD_COUNT_W'(arq_push[p] && META_HOLDING_READERS[sel])
+            - HOLD_COUNT_W'(free_valid[p] && META_HOLDING_READERS[grant_req[p]]);
+      end
+    end
+
     always_comb begin
       free_slot[p] = '0;
       for (int s = META_SLOTS - 1; s >= 0; s--) begin
@@ -236,7 +260,8 @@ module bza_meta_hub
       port_found[r] = 1'b0;
       port_pick[r]  = '0;
       for (int i = NUM_PORTS - 1; i >= 0; i--) begin
-        if (port_free[next_port_q[r]+PORT_W'(i)]) begin
+        if (port_free[next_port_q[r]+PORT_W'(i)]
+            && (!META_HOLDING_READERS[r] || hold_room[next_port_q[r]+PORT_W'(i)])) begin
           port_found[r] = 1'b1;
           port_pick[r]  = next_port_q[r] + PORT_W'(i);
         end

@@ -10,8 +10,13 @@ module bza_meta_hub_chk
     input logic [BEAT_IDX_W-1:0] req_beats_m1[NUM_META_REQ],
     input logic [NUM_META_REQ-1:0] req_narrow,
     input logic [NUM_JOBS-1:0] job_kill,
+    input logic [NUM_JOBS-1:0] job_dep,
     input logic [NUM_META_REQ-1:0] held_q,
     input logic [JOB_W-1:0] held_job_q[NUM_META_REQ],
+    input logic [NUM_META_REQ-1:0] held_check_q,
+    input logic [NUM_META_REQ-1:0] hold,
+    input logic [NUM_META_REQ-1:0] killed,
+    input logic [NUM_META_REQ-1:0] order_full,
     input logic [NUM_META_REQ-1:0] eligible,
     input logic go,
     input logic [META_REQ_W-1:0] sel,
@@ -33,6 +38,7 @@ module bza_meta_hub_chk
     input logic [META_REGIONS-1:0] region_done_q[NUM_PORTS],
     input logic [NUM_PORTS-1:0] free_valid,
     input logic [META_REGION_W-1:0] free_region_idx[NUM_PORTS],
+    input logic [$clog2(META_REGIONS+1)-1:0] hold_count_q[NUM_PORTS],
     input logic [NUM_META_REQ-1:0] order_push,
     input logic [NUM_META_REQ-1:0] drop_beat,
     input logic [PORT_W-1:0] go_port,
@@ -211,6 +217,98 @@ module bza_meta_hub_chk
       go && held_q[sel] && KILL_DROP[sel] |-> !job_kill[go_job])
   else $error("metadata request %0d of killed job %0d issued", sel, go_job);
 
+  // append reads of a job marked by an older failed append
+  localparam logic [NUM_META_REQ-1:0] MARK_DROP = NUM_META_REQ'((1 << META_REQ_SOURCE)
+      | (1 << META_REQ_APPEND_SCALE));
+
+  a_mark_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && held_q[sel] && MARK_DROP[sel] |-> !job_dep[go_job])
+  else $error("append read %0d of marked job %0d issued", sel, go_job);
+
+  // the walker and the append path take every beat that they are offered
+  for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_taker
+    if (!META_HOLDING_READERS[r]) begin : g_check
+      a_takes_answers :
+      assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[r] |-> rsp_ready[r])
+      else $error("metadata requester %0d left an answer untaken", r);
+    end
+  end
+
+  // Progress of the readers that never hold, under a bound on the memory. A wait is counted
+  // only in cycles in which no hub burst is older than MEMORY_BOUND, so a test that delays one
+  // address range far beyond it is outside the assumption and does not fail here.
+  localparam int unsigned MEMORY_BOUND = 1024;
+  localparam int unsigned PROGRESS_BOUND = 7 * MEMORY_BOUND
+      + META_ORDER_DEPTH * MAX_BURST_BEATS * NUM_META_REQ + 16;
+  localparam int unsigned AGE_W = $clog2(MEMORY_BOUND + 2);
+  localparam int unsigned WAIT_W = $clog2(PROGRESS_BOUND + 2);
+
+  logic [AGE_W-1:0] slot_age_q[NUM_PORTS][META_SLOTS];
+  logic [NUM_PORTS-1:0] port_overdue;
+  logic overdue;
+  logic [NUM_META_REQ-1:0] waiting;
+  logic taker_issue;
+  logic [WAIT_W-1:0] wait_q;
+  logic [AGE_W-1:0] peak_age_q;
+  logic [WAIT_W-1:0] peak_wait_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_age
+    always_ff @(posedge clk) begin
+      for (int s = 0; s < META_SLOTS; s++) begin
+        if (!rst_n || (arq_push[p] && go_slot == META_SLOT_W'(s))) begin
+          slot_age_q[p][s] <= '0;
+        end else if (slot_busy_q[p][s] && slot_age_q[p][s] <= AGE_W'(MEMORY_BOUND)) begin
+          slot_age_q[p][s] <= slot_age_q[p][s] + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      port_overdue[p] = 1'b0;
+      for (int s = 0; s < META_SLOTS; s++) begin
+        if (slot_busy_q[p][s] && slot_age_q[p][s] > AGE_W'(MEMORY_BOUND)) begin
+          port_overdue[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign overdue = port_overdue != '0;
+  assign waiting = held_q & ~killed & ~(hold & held_check_q) & ~order_full & ~META_HOLDING_READERS;
+  assign taker_issue = go && !META_HOLDING_READERS[sel];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || waiting == '0 || taker_issue) begin
+      wait_q <= '0;
+    end else if (!overdue) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  // longest burst and longest counted wait, for the testbench's report
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peak_age_q  <= '0;
+      peak_wait_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < META_SLOTS; s++) begin
+          if (slot_busy_q[p][s] && slot_age_q[p][s] > peak_age_q) begin
+            peak_age_q <= slot_age_q[p][s];
+          end
+        end
+      end
+      if (wait_q > peak_wait_q) begin
+        peak_wait_q <= wait_q;
+      end
+    end
+  end
+
+  a_taker_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q < WAIT_W'(PROGRESS_BOUND))
+  else $error("no walker or append read issued for %0d cycles", wait_q);
+
   // round robin: while a requester stays eligible, each other requester issues at most once
   // before it
   localparam int unsigned PASSED_W = $clog2(NUM_META_REQ + 1);
@@ -278,6 +376,24 @@ module bza_meta_hub_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         free_valid[p] |-> region_busy[free_region] && region_done[free_region])
     else $error("metadata region freed before its burst ended on port %0d", p);
+
+    // regions of the job queue and the query loader, from the owner of each issue
+    logic [META_REGIONS-1:0] holder_q;
+    int unsigned held_regions;
+
+    always_ff @(posedge clk) begin
+      if (arq_push[p]) begin
+        holder_q[go_region] <= META_HOLDING_READERS[sel];
+      end
+    end
+
+    assign held_regions = $countones(region_busy & holder_q);
+
+    a_hold_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_regions <= META_REGIONS - 1 && held_regions == int'(hold_count_q[p]))
+    else $error("holding readers have %0d regions of port %0d (count %0d)", held_regions, p,
+                hold_count_q[p]);
 
     // metadata share of the port, hub and combiner together
     logic [$clog2(META_SLOTS+1)-1:0] count;
@@ -380,8 +496,13 @@ bind bza_meta_hub bza_meta_hub_chk u_chk (
     .req_beats_m1(req_beats_m1),
     .req_narrow(req_narrow),
     .job_kill(job_kill),
+    .job_dep(job_dep),
     .held_q(held_q),
     .held_job_q(held_job_q),
+    .held_check_q(held_check_q),
+    .hold(hold),
+    .killed(killed),
+    .order_full(order_full),
     .eligible(eligible),
     .go(go),
     .sel(sel),
@@ -403,6 +524,7 @@ bind bza_meta_hub bza_meta_hub_chk u_chk (
     .region_done_q(region_done_q),
     .free_valid(free_valid),
     .free_region_idx(free_region_idx),
+    .hold_count_q(hold_count_q),
     .order_push(order_push),
     .drop_beat(drop_beat),
     .go_port(go_port),
