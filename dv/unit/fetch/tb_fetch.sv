@@ -29,6 +29,8 @@ module tb_fetch;
   localparam longint unsigned SEED_SLOT_REUSE = 64'h0000_5EED_0000_0013;
   localparam longint unsigned SEED_META_KILL = 64'h0000_5EED_0000_0014;
   localparam longint unsigned SEED_SLOW_READERS = 64'h0000_5EED_0000_0015;
+  localparam longint unsigned SEED_META_MARK = 64'h0000_5EED_0000_0016;
+  localparam longint unsigned SEED_HOLDING_CAP = 64'h0000_5EED_0000_0017;
   localparam logic [ADDR_W-1:0] BYPASS_BASE = 64'h0000_0030_0000_0000;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -55,6 +57,7 @@ module tb_fetch;
   logic query_commit;
   logic drain_free;
   logic [NUM_JOBS-1:0] job_kill;
+  logic [NUM_JOBS-1:0] job_dep;
   logic [NUM_PORTS-1:0] kv_beat;
   bza_track_if track_if[NUM_READ_CHECKS] ();
   bza_bypass_if bypass_if ();
@@ -77,6 +80,7 @@ module tb_fetch;
       .retire(retire_if),
       .err(err_if),
       .job_kill(job_kill),
+      .job_dep(job_dep),
       .kv_beat(kv_beat),
       .track(track_if),
       .bypass(bypass_if)
@@ -222,11 +226,15 @@ module tb_fetch;
   int unsigned meta_answered[NUM_META_REQ];
   int unsigned meta_dropped[NUM_META_REQ];
   logic [NUM_META_REQ-1:0] meta_stop;
+  logic [NUM_META_REQ-1:0] meta_pause;
   bit meta_spread_check;
 
-  // the job queue and the append path have their reads issued for a killed job
+  // the job queue and the append path have their reads issued for a killed job, and the
+  // append path drops them for a job marked by a failed append
   localparam logic [NUM_META_REQ-1:0] META_KILL_KEEP = NUM_META_REQ'((1 << META_REQ_DESC)
       | (1 << META_REQ_SOURCE) | (1 << META_REQ_APPEND_SCALE));
+  localparam logic [NUM_META_REQ-1:0] META_MARK_DROP = NUM_META_REQ'((1 << META_REQ_SOURCE)
+      | (1 << META_REQ_APPEND_SCALE));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_comb
     tb_fetch_comb_req #(
@@ -252,8 +260,9 @@ module tb_fetch;
         .err_pct(meta_err_pct),
         .seed(meta_seed),
         .epoch(mem_epoch),
-        .kill(job_kill[r] && !META_KILL_KEEP[r]),
+        .kill((job_kill[r] && !META_KILL_KEEP[r]) || (job_dep[r] && META_MARK_DROP[r])),
         .stop(meta_stop[r]),
+        .pause(meta_pause[r]),
         .issued(meta_issued[r]),
         .answered(meta_answered[r]),
         .dropped(meta_dropped[r])
@@ -801,6 +810,7 @@ module tb_fetch;
       query_commit <= 1'b0;
       drain_free <= 1'b0;
       job_kill <= '0;
+      job_dep <= '0;
       scale_valid_q <= 1'b0;
       if (reset_left == 0) begin
         // the first cycle after reset already carries traffic
@@ -907,6 +917,7 @@ module tb_fetch;
     mem_stall_pct = 0;
     mem_arready_pct = 100;
     mem_exokay_pct = 0;
+    mem_port_delay = '{default: 0};
     mem_interleave = 1'b0;
     meta_target = 0;
     comb_pct = 0;
@@ -930,6 +941,7 @@ module tb_fetch;
     scale_rng = new(seed, 8);
     meta_hold_mask = '0;
     meta_stop = '0;
+    meta_pause = '0;
     meta_spread_check = 1'b1;
     kv_range_hold = 1'b0;
     meta_held_cycles = 0;
@@ -1263,6 +1275,131 @@ module tb_fetch;
     finish_scenario("slow readers");
   endtask
 
+  // append reads issued for a marked job, and the holding readers' peak regions per port
+  int unsigned mark_issues;
+  int unsigned hold_peak[NUM_PORTS];
+  int unsigned burst_age_peak;
+  int unsigned taker_wait_peak;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_META_REQ; r++) begin
+      if (rst_n && u_dut.u_hub.order_push[r] && job_dep[r] && META_MARK_DROP[r]) begin
+        mark_issues++;
+      end
+    end
+    if (rst_n && int'(u_dut.u_hub.u_chk.peak_age_q) > burst_age_peak) begin
+      burst_age_peak = int'(u_dut.u_hub.u_chk.peak_age_q);
+    end
+    if (rst_n && int'(u_dut.u_hub.u_chk.peak_wait_q) > taker_wait_peak) begin
+      taker_wait_peak = int'(u_dut.u_hub.u_chk.peak_wait_q);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (int'(u_dut.u_hub.hold_count_q[p]) > hold_peak[p]) begin
+        hold_peak[p] = int'(u_dut.u_hub.hold_count_q[p]);
+      end
+    end
+  end
+
+  // A tail scale-pair read held by the tracker stays held for a job killed after its
+  // reservation, and goes out once the check clears. For a marked job it is answered with an
+  // error beat and never issued, and the source reads of a marked job are dropped as well.
+  task automatic run_meta_mark();
+    int unsigned answered_before;
+    int unsigned dropped_before;
+    longint unsigned start;
+    configure(SEED_META_MARK);
+    meta_target = 120;
+    meta_valid_pct = 50;
+    meta_narrow_pct = 50;
+    mark_issues = 0;
+    repeat (200) @(negedge clk);
+
+    meta_hold_mask = NUM_META_REQ'(1 << META_REQ_APPEND_SCALE);
+    wait (u_dut.u_hub.held_q[META_REQ_APPEND_SCALE] === 1'b1);
+    @(negedge clk);
+    answered_before = meta_answered[META_REQ_APPEND_SCALE];
+    job_kill[META_REQ_APPEND_SCALE] <= 1'b1;
+    repeat (300) @(negedge clk);
+    check(u_dut.u_hub.held_q[META_REQ_APPEND_SCALE] && meta_dropped[META_REQ_APPEND_SCALE] == 0,
+          "meta mark: held scale-pair read of a killed job dropped");
+    meta_hold_mask = '0;
+    repeat (300) @(negedge clk);
+    check(meta_answered[META_REQ_APPEND_SCALE] > answered_before
+          && meta_dropped[META_REQ_APPEND_SCALE] == 0,
+          "meta mark: scale-pair read of a killed job not answered from memory");
+
+    meta_hold_mask = NUM_META_REQ'(1 << META_REQ_APPEND_SCALE);
+    wait (u_dut.u_hub.held_q[META_REQ_APPEND_SCALE] === 1'b1);
+    @(negedge clk);
+    job_dep[META_REQ_APPEND_SCALE] <= 1'b1;
+    job_dep[META_REQ_SOURCE] <= 1'b1;
+    start = cycle;
+    while (meta_dropped[META_REQ_APPEND_SCALE] == 0 && cycle - start < 5000) begin
+      @(negedge clk);
+    end
+    dropped_before = meta_dropped[META_REQ_APPEND_SCALE];
+    check(dropped_before > 0 && meta_dropped[META_REQ_SOURCE] > 0, $sformatf(
+          "meta mark: %0d scale-pair and %0d source beats of a marked job dropped",
+          dropped_before,
+          meta_dropped[META_REQ_SOURCE]
+          ));
+    meta_hold_mask = '0;
+    repeat (300) @(negedge clk);
+    check(mark_issues == 0, $sformatf("meta mark: %0d reads of a marked job issued", mark_issues));
+    check(meta_dropped[META_REQ_APPEND_SCALE] > dropped_before,
+          "meta mark: scale-pair reads of a marked job issued once the check cleared");
+
+    job_kill[META_REQ_APPEND_SCALE] <= 1'b0;
+    job_dep[META_REQ_APPEND_SCALE] <= 1'b0;
+    job_dep[META_REQ_SOURCE] <= 1'b0;
+    finish_scenario("meta mark");
+  endtask
+
+  // The job queue and the query loader stop taking answers while three ports return late, so
+  // their pieces gather on the fast port once the slow ports' IDs are taken. They take at most
+  // 7 of its 8 regions, and the other requesters, started then, finish through the region that
+  // is left.
+  task automatic run_holding_cap();
+    longint unsigned start;
+    int unsigned peak;
+    configure(SEED_HOLDING_CAP);
+    mem_lat_min = 10;
+    mem_lat_max = 40;
+    mem_port_delay = '{0, 3000, 3000, 3000};
+    meta_target = 80;
+    meta_valid_pct = 100;
+    meta_stop = NUM_META_REQ'((1 << META_REQ_DESC) | (1 << META_REQ_QUERY));
+    meta_spread_check = 1'b0;
+    meta_pause = ~bza_fetch_pkg::META_HOLDING_READERS;
+    hold_peak = '{default: 0};
+    start = cycle;
+    while (!(u_dut.u_hub.order_full[META_REQ_QUERY] && u_dut.u_hub.order_full[META_REQ_DESC])
+        && cycle - start < 2000) begin
+      @(negedge clk);
+    end
+    meta_pause = '0;
+    while (!(meta_answered[META_REQ_TABLE] == meta_target
+        && meta_answered[META_REQ_SCALE] == meta_target
+        && meta_answered[META_REQ_SOURCE] == meta_target
+        && meta_answered[META_REQ_APPEND_SCALE] == meta_target)
+        && cycle - start < 64'(WATCHDOG_CYCLES)) begin
+      @(negedge clk);
+    end
+    check(cycle - start < 64'(WATCHDOG_CYCLES), "holding cap: other requesters stalled");
+    peak = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (hold_peak[p] > peak) begin
+        peak = hold_peak[p];
+      end
+    end
+    $display("tb_fetch: %-18s holding regions peak per port %0d/%0d/%0d/%0d, other requesters done in %0d cycles",
+             "holding cap", hold_peak[0], hold_peak[1], hold_peak[2], hold_peak[3], cycle - start);
+    check(peak == bza_fetch_pkg::META_REGIONS - 1, $sformatf(
+          "holding cap: holding readers peaked at %0d regions of a port", peak));
+    meta_stop = '0;
+    finish_scenario("holding cap");
+  endtask
+
   // A KV burst held by the tracker waits in the issue's holding slot. Metadata reads on every
   // port go on meanwhile, and the burst goes out once the range is free.
   task automatic run_kv_hold();
@@ -1448,6 +1585,8 @@ module tb_fetch;
   initial begin
     checks_passed = 0;
     checks_failed = 0;
+    burst_age_peak = 0;
+    taker_wait_peak = 0;
     next_uid = 1;
     next_fslot = 0;
     cycle = 0;
@@ -1468,6 +1607,8 @@ module tb_fetch;
     run_hold();
     run_meta_kill();
     run_slow_readers();
+    run_meta_mark();
+    run_holding_cap();
     run_kv_hold();
     run_tracker();
     run_bypass();
@@ -1479,6 +1620,8 @@ module tb_fetch;
     run_throughput("short partitions", SEED_SHORT_JOBS, 64, 128, 0, RATE_FLOOR_SHORT);
     run_reset();
 
+    $display("tb_fetch: longest metadata burst %0d cycles from issue, longest counted wait of the walker and append reads %0d cycles (bound %0d)",
+             burst_age_peak, taker_wait_peak, u_dut.u_hub.u_chk.PROGRESS_BOUND);
     $display("tb_fetch: %0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) begin
       $fatal(1, "tb_fetch: %0d checks failed", checks_failed);

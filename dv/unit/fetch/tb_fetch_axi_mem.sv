@@ -51,7 +51,7 @@ module tb_fetch_axi_mem
     b.len = int'(axi.arlen);
     b.size = int'(axi.arsize);
     b.beat = 0;
-    b.ready_at = cycle + longint'(rng.range(mem_lat_min, mem_lat_max));
+    b.ready_at = cycle + longint'(rng.range(mem_lat_min, mem_lat_max)) + longint'(mem_port_delay[PORT]);
     b.kv = axi.arid < AXI_ID_W'(META_ID_BASE);
     b.uid = 0;
     check(find(b.id) < 0, $sformatf("port %0d: ID %0d reused while outstanding", PORT, b.id));

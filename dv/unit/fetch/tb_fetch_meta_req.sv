@@ -18,6 +18,7 @@ module tb_fetch_meta_req
     input int unsigned epoch,
     input logic kill,
     input logic stop,
+    input logic pause,
     output int unsigned issued,
     output int unsigned answered,
     output int unsigned dropped
@@ -39,6 +40,7 @@ module tb_fetch_meta_req
   logic [4:0] req_beats_m1_q;
   logic req_narrow_q;
   logic rsp_ready_q;
+  bit ready_draw;
 
   assign rd.req_valid = req_valid_q;
   assign rd.req_addr = req_addr_q;
@@ -147,10 +149,12 @@ module tb_fetch_meta_req
           expected[i].may_drop = 1'b1;
         end
       end
-      if ((!req_valid_q || rd.req_ready) && issued < target && rng.pct(valid_pct)) begin
+      if ((!req_valid_q || rd.req_ready) && issued < target && !pause && rng.pct(valid_pct)) begin
         draw_request();
       end
-      rsp_ready_q <= rng.pct(ready_pct) && !stop;
+      // only the job queue and the query loader may leave an answer waiting
+      ready_draw = rng.pct(ready_pct);
+      rsp_ready_q <= (ready_draw || !bza_fetch_pkg::META_HOLDING_READERS[INDEX]) && !stop;
     end
   end
 

@@ -99,6 +99,7 @@ package tb_fetch_pkg;
   int unsigned mem_stall_pct = 0;
   int unsigned mem_arready_pct = 100;
   int unsigned mem_exokay_pct = 0;
+  int unsigned mem_port_delay[NUM_PORTS] = '{default: 0};
   bit mem_interleave = 1'b0;
   longint unsigned mem_seed = 1;
   int unsigned mem_epoch = 0;
