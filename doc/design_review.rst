@@ -260,11 +260,16 @@ the rows about them name the checks that come with it.
        read frees, and the combine would issue nothing while the hub stayed busy.
      - medium
      - The port's metadata input alternates between the hub and the combiner
-       while both wait, so each waits for at most one burst of the other. The
-       specification serves the two round robin.
-     - Not yet covered. An assertion in the port arbitration and a test of
-       metadata-saturating traffic beside a split job come with the two-beat
-       combiner.
+       while both wait, so each waits for at most one burst of the other, and
+       while a hub read waits the combiner takes a further burst of the port only
+       while it has fewer than 2 there. The specification serves the two round
+       robin. The hub's holding readers keep one region of every port free for
+       the other readers (DR44), so a freed burst always has a hub read that can
+       use it.
+     - The hub checker's assertions ``a_comb_turn``, ``a_hub_turn``,
+       ``a_comb_shared`` and ``a_taker_progress``; ``hub_slow_readers_beside_combine``
+       and ``combine_beside_decode_short``; the random traffic scenario of
+       ``tb_fetch`` with combiner bursts (``make unit-fetch``)
    * - DR24
      - An abort or a scratch SLVERR while 12 combine bursts are outstanding. With
        regions freed only by the merge, the beats that arrive after ``stop`` and a
@@ -501,23 +506,31 @@ found.
        on the other requesters' behaviour, which the ordering model does not
        contain.
      - medium
-     - Open. No hang was shown and the case below passes, but the bound is not
-       proved. The rule that only the job queue and the query loader may stop
-       taking answers is not yet written or asserted, and the ordering model has
-       no regions.
-     - ``hub_reservation_wait_full_table`` (passes); listed in the README's known
-       issues
+     - Only the job queue and the query loader may stop taking answers. The
+       walker and the append path tie ``rsp_ready`` high, and the hub checker
+       asserts that they take every beat. The two holding readers together take
+       at most 7 of the 8 regions of a port, so every port keeps a region that the
+       other readers free within a bound, and A's source read finds one however
+       long Q and descriptor answers wait. The chapter and the specification state
+       the rule and a bound of 10,256 cycles on the wait of a walker or append
+       read, given that every hub burst ends within 1,024 cycles of its issue.
+     - ``hub_reservation_wait_full_table``; the holding cap and slow readers
+       scenarios of ``tb_fetch`` (``make unit-fetch``); the assertions
+       ``a_takes_answers``, ``a_hold_cap`` and ``a_taker_progress``
    * - DR44
      - A port whose 8 regions all hold unread answers takes no hub burst, and the
        combiner may then use 3 of its 4 metadata bursts. The rule of
        :doc:`interface` that one metadata burst per port remains for the other
        readers cannot be checked for a hub read that waits for a region.
      - medium
-     - Open. Pieces go to the first port at or after the requester's pointer that
-       has a slot and a region, as the chapter states. A choice by most free
-       regions and per-port caps for the readers that may stall are not built.
-     - ``hub_slow_readers_beside_combine`` (passes, every port carries metadata
-       reads at least every 377 cycles); listed in the README's known issues
+     - A piece of the job queue or the query loader goes only to a port whose
+       holding count is below 7, so one region of every port, and with the
+       alternation of DR23 one metadata burst, stays for the readers that never
+       hold. Pieces otherwise go to the first port at or after the requester's
+       pointer that has a slot and a region.
+     - ``hub_slow_readers_beside_combine``; the holding cap scenario of
+       ``tb_fetch``, in which the holding readers reach 7 regions of the fast
+       port and the other readers finish (``make unit-fetch``); ``a_hold_cap``
    * - DR45
      - Hub details that a verifier needs: the response-queue room counting the
        beat in the buffer read, the clearing of a reused region's error flag, the
@@ -525,12 +538,16 @@ found.
        a slot, the error address of the second piece of a read cut at 4 KB, the
        arbitration between requesters.
      - low
-     - The chapter states the room rule, the round robin with its bound of five
-       issues, and that a killed job's held requests are answered with error
-       beats without memory. The error-flag clearing and the 4 KB error address
-       rest on the tests below.
+     - The chapter states the room rule, the clearing of a region's flags when it
+       is taken, the round robin with its bound of five issues, that a killed
+       job's held requests are answered with error beats without memory, that a
+       marked job's held append reads are dropped in the same way while a job
+       aborted after its reservation keeps them, and how the failing piece's
+       address is found for a read cut at 4 KB.
      - ``hub_scale_pair_errors_reused``, ``hub_abort_query_error_next_sequence``,
-       ``hub_split_4k_error_address``
+       ``hub_split_4k_error_address``; the meta kill and meta mark scenarios of
+       ``tb_fetch`` (``make unit-fetch``); the assertions ``a_kill_issue`` and
+       ``a_mark_issue``
    * - DR46
      - Hub figures: the n = 4 runs and the whole-burst decode batch were first
        reported from before the change, and the bound of four append slots was
@@ -540,8 +557,11 @@ found.
      - low
      - The Performance section and the README carry the reruns of the branch,
        including the n = 4 decode batch (0.754), and the append-slot bounds of the
-       hub runs are restated with 127 tokens per job. The block-queue count is not
-       yet restated.
+       hub runs are restated with 127 tokens per job. A memory block holds a
+       reorder slot on both ports of its pair, so at most 16 are queued, and each
+       of the four partitions in the fetch path adds at most three records
+       without a slot (two bypass records and a closing record), 28 entries in
+       all. ``BLOCK_QUEUE_DEPTH`` keeps 32.
      - ``perf_short_jobs_n1``, ``perf_short_jobs_n4`` (``make perf``)
    * - DR47
      - Combines served in turns of whole rows. Four jobs of 120 partitions and

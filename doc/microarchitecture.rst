@@ -322,7 +322,8 @@ requester's order queue records the port, the region, the beat count and whether
 the piece is the last of its request. Each beat is written into the region of its
 slot at the slot's beat count, so the space of every beat is reserved before the
 address leaves and an R beat never waits. The region keeps a done flag, set by the
-last beat, and an error flag, set by any beat with SLVERR or DECERR. The response
+last beat, and an error flag, set by any beat with SLVERR or DECERR, and both are
+cleared in the cycle in which the region is taken. The response
 buffer of a port is a ``bza_ram_1r1w`` of 256 x 512 bits, and a second one of
 256 x 1 bits keeps the error bit of every beat for the descriptor reader.
 
@@ -379,7 +380,10 @@ For requesters 1 to 5, ``rsp_err`` is the region's error flag, so it is set on
 every beat of a piece of which any beat returned SLVERR or DECERR. The descriptor
 reader (requester 0) is the exception. Each of its beats is a descriptor of its
 own, so it gets ``rsp_err`` only on the beats that returned the error, from the
-error buffer.
+error buffer. The answer does not name the failing piece. The append path counts the
+beats of a source read and reports the first address of the failing piece, which is
+the 4 KB boundary for the second piece of a cut read, and the query loader cuts its
+own reads at 4 KB.
 
 The order queue of a requester holds ``META_ORDER_DEPTH`` (16) pieces, issued and
 not yet read, and that of the job queue ``META_DESC_ORDER_DEPTH`` (4). The holding
