@@ -900,10 +900,10 @@ cycle summed over the four ports, from its first scratch read to its last scratc
 beat.
 
 The block's other metadata reads return into response space reserved at issue, 8
-regions of 32 beats per port. Descriptor and Q reads keep their regions until the
-job queue and the query loader take the data, which can wait without bound for the
-scheduler or the score array. Block-table, scale-pair, source and tail scale-pair
-reads are taken as they return. Descriptor and Q reads together hold at most 7
+regions of 32 beats per port. Descriptor reads keep their regions until the job
+queue takes the data, which can wait without bound for the scheduler, and Q reads
+are counted with them. Block-table, scale-pair, source and tail scale-pair reads
+are taken as they return. Descriptor and Q reads together hold at most 7
 regions of any port, so every port keeps a region, and with the round robin above a
 metadata burst, for the reads that are taken as they return. If every metadata
 burst ends within 1,024 cycles of its issue, one of these reads is issued within

@@ -248,8 +248,7 @@ A narrow response carries the 8 bytes in their byte lanes of the 64-byte beat.
      - query loader
      - Q rows
      - clear
-     - low while the staging set is complete and not yet taken, or an error
-       report waits
+     - low for one cycle as each staging set is closed
    * - 4
      - append path
      - block-table entries of the appended positions, and source tokens
@@ -261,11 +260,14 @@ A narrow response carries the 8 bytes in their byte lanes of the 64-byte beat.
      - set
      - always high
 
-The job queue and the query loader are the holding readers. Each stops taking
-answers for as long as its consumer stops (the scheduler taking jobs, the score
-array taking the next Q set), which has no bound. The walker and the append path
-never hold: ``rsp_ready`` is tied high, so every beat is taken in the cycle in which
-it is offered. The hub relies on this rule and its checker asserts it.
+The job queue and the query loader are the holding readers. The job queue stops
+taking answers while the scheduler takes no job, which has no bound. The query
+loader requests Q rows only into a free staging set, so it holds an answer for at
+most one cycle per partition, but the hub counts it with the job queue all the same,
+so that the guarantee below does not rest on the loader's staging. The walker and
+the append path never hold: ``rsp_ready`` is tied high, so every beat is taken in
+the cycle in which it is offered. The hub relies on this rule and its checker
+asserts it.
 
 The partition combiner reads scratch partials on an address path of its own to
 every read port (see Partition combine), not through the hub.
