@@ -506,9 +506,12 @@ found.
        on the other requesters' behaviour, which the ordering model does not
        contain.
      - medium
-     - Only the job queue and the query loader may stop taking answers. The
-       walker and the append path tie ``rsp_ready`` high, and the hub checker
-       asserts that they take every beat. The two holding readers together take
+     - Only the job queue can stop taking answers without bound. The query
+       loader holds an answer for at most one cycle per partition, because it
+       requests Q rows only into a free staging set, and is counted with the job
+       queue all the same. The walker and the append path tie ``rsp_ready`` high,
+       and the hub checker asserts that they take every beat. The two holding
+       readers together take
        at most 7 of the 8 regions of a port, so every port keeps a region that the
        other readers free within a bound, and A's source read finds one however
        long Q and descriptor answers wait. The chapter and the specification state
