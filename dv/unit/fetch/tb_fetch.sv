@@ -1620,8 +1620,11 @@ module tb_fetch;
     run_throughput("short partitions", SEED_SHORT_JOBS, 64, 128, 0, RATE_FLOOR_SHORT);
     run_reset();
 
-    $display("tb_fetch: longest metadata burst %0d cycles from issue, longest counted wait of the walker and append reads %0d cycles (bound %0d)",
-             burst_age_peak, taker_wait_peak, u_dut.u_hub.u_chk.PROGRESS_BOUND);
+    // the checker's burst age stops one past the memory bound of the progress assertion
+    $display("tb_fetch: longest metadata burst %s cycles from issue, longest counted wait of the walker and append reads %0d cycles (bound %0d)",
+             burst_age_peak > u_dut.u_hub.u_chk.MEMORY_BOUND
+             ? $sformatf("over %0d", u_dut.u_hub.u_chk.MEMORY_BOUND) : $sformatf("%0d", burst_age_peak),
+             taker_wait_peak, u_dut.u_hub.u_chk.PROGRESS_BOUND);
     $display("tb_fetch: %0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) begin
       $fatal(1, "tb_fetch: %0d checks failed", checks_failed);
