@@ -263,9 +263,7 @@ the rows about them name the checks that come with it.
        while both wait, so each waits for at most one burst of the other, and
        while a hub read waits the combiner takes a further burst of the port only
        while it has fewer than 2 there. The specification serves the two round
-       robin. The hub's holding readers keep one region of every port free for
-       the other readers (DR44), so a freed burst always has a hub read that can
-       use it.
+       robin.
      - The hub checker's assertions ``a_comb_turn``, ``a_hub_turn``,
        ``a_comb_shared`` and ``a_taker_progress``; ``hub_slow_readers_beside_combine``
        and ``combine_beside_decode_short``; the random traffic scenario of
