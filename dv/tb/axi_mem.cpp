@@ -110,6 +110,7 @@ void AxiMemory::reset() {
     port.presented = Presented{};
     port.current_id = 0xFF;
     port.rready_low = false;
+    port.ar_waiting = false;
   }
   write_.bursts.clear();
   write_.early.clear();
@@ -246,7 +247,13 @@ void AxiMemory::sample(const std::array<ReadPortOut, kReadPorts> &read, const Wr
       port.presented.valid = false;
     }
 
-    if (out.arvalid && port.arready) accept_read(p, out, cycle);
+    if (out.arvalid && port.arready) {
+      accept_read(p, out, cycle);
+      port.ar_waiting = false;
+    } else if (out.arvalid && !port.ar_waiting) {
+      port.ar_waiting = true;
+      port.ar_valid_since = cycle;
+    }
 
     port.stats.cycles++;
     port.stats.outstanding_sum += port.bursts.size();
@@ -315,6 +322,7 @@ void AxiMemory::accept_read(int p, const ReadPortOut &out, uint64_t cycle) {
   burst.len = out.arlen;
   burst.size = out.arsize;
   burst.accept_cycle = cycle;
+  burst.valid_cycle = port.ar_waiting ? port.ar_valid_since : cycle;
 
   if (out.arburst != 1) TB_ERROR("rd%d: arburst %d is not INCR (addr 0x%llx)", p, out.arburst,
                                  static_cast<unsigned long long>(out.araddr));

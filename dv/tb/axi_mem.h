@@ -106,6 +106,7 @@ struct ReadBurst {
   int len = 0;
   int size = 0;
   uint64_t accept_cycle = 0;
+  uint64_t valid_cycle = 0;   // first cycle of arvalid for this burst
   uint64_t ready_cycle = 0;
   int beat = 0;
   bool error_burst = false;
@@ -221,6 +222,8 @@ class AxiMemory {
     Presented presented;
     uint8_t current_id = 0xFF;
     bool arready = false;
+    bool ar_waiting = false;
+    uint64_t ar_valid_since = 0;
     bool withheld = false;
     RUse use = kUseIdle;
     bool rready_low = false;

@@ -31,6 +31,16 @@ std::vector<std::pair<uint64_t, uint64_t>> strobe_runs(uint64_t addr, uint64_t s
   return runs;
 }
 
+bool source_not_finite(const Memory &memory, uint64_t lo, uint64_t hi) {
+  for (uint64_t addr = lo; addr + 2 <= hi; addr += 2) {
+    uint8_t bytes[2];
+    memory.read(addr, bytes, 2);
+    const unsigned exponent = ((bytes[1] & 0x7F) << 1) | (bytes[0] >> 7);
+    if (exponent == 0xFF) return true;
+  }
+  return false;
+}
+
 std::string status_list(const std::vector<uint8_t> &statuses) {
   std::string text;
   for (auto status : statuses) {
@@ -74,6 +84,9 @@ void Scoreboard::reset() {
   }
   active_.clear();
   append_jobs_.clear();
+  failed_appends_.clear();
+  marked_.clear();
+  seq_mark_.fill(0);
   for (auto it = regions_.begin(); it != regions_.end();)
     it = (it->second.job && it->second.job->discarded) ? regions_.erase(it) : std::next(it);
   burst_appends_.clear();
@@ -90,6 +103,7 @@ void Scoreboard::add_append_line(uint64_t lo, uint64_t hi, Job &job) {
   line.end = hi;
   line.writers.push_back(AppendWriter{&job, WriteState::Due});
   job.append_keys.push_back(lo);
+  job.append_ranges.emplace_back(lo, hi);
 }
 
 void Scoreboard::drop_append_writer(Job &job) {
@@ -260,6 +274,11 @@ Job &Scoreboard::register_job(uint16_t index, const Descriptor &desc, const Conf
 
   run_model(job);
   if (job.valid && desc.append()) append_jobs_.push_back(&job);
+  if (job.valid && !expect.unread && seq_mark_[desc.seq] != 0 && sequences_.append_failed[desc.seq]) {
+    job.marked = std::max(seq_mark_[desc.seq], cycle_);
+    job.marked_by = seq_mark_by_[desc.seq];
+    marked_.push_back(&job);
+  }
   active_[index] = std::move(owned);
   return job;
 }
@@ -318,6 +337,12 @@ void Scoreboard::track_append_reads(const ReadBurst &burst, int beat, uint8_t re
       continue;
     }
     if (source) times.source_beat = cycle_;
+    if (source && job->append_failed == 0) {
+      if (error)
+        append_failure(*job, cycle_ + 1, "source read error", lo);
+      else if (source_not_finite(mem_, lo, hi))
+        append_failure(*job, cycle_ + 1, "source value not finite", lo);
+    }
     if (appended_table && times.table_beat == 0 && beat == burst.len) times.table_beat = cycle_;
     if (error && (query || source || table) && times.error == 0) {
       times.error = cycle_;
@@ -344,12 +369,20 @@ void Scoreboard::on_read_address(const ReadBurst &burst) {
        !shared && it != append_lines_.end() && it->first < burst.end(); ++it) {
     if (it->second.end <= burst.addr) continue;
     for (const auto &writer : it->second.writers) {
-      if (writer.state == WriteState::Done || writer.job->done) continue;
+      if (writer.job->done) continue;
+      if (writer.state == WriteState::Done) {
+        if (writer.job->append_failed == 0)
+          writer.job->answered_reads.push_back(Job::AnsweredRead{cycle_, burst.port, burst.id, burst.addr});
+        continue;
+      }
       TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") before the append write of job %u "
                "to 0x%" PRIx64 " is acknowledged",
                burst.port, burst.id, burst.addr, burst.end(), writer.job->index, it->first);
     }
   }
+
+  if (!shared && !failed_appends_.empty()) check_failed_ranges(burst);
+  if (!marked_.empty()) check_marked_read(burst);
 
   const uint64_t desc_end = desc_base_ + uint64_t{64} * desc_entries_;
   if (burst.addr < desc_end && burst.end() > desc_base_) {
@@ -533,7 +566,9 @@ void Scoreboard::on_write_response(const WriteBurst &burst) {
 
   const auto appended = burst_appends_.find(burst.serial);
   if (appended != burst_appends_.end()) {
+    const bool failed = burst.resp == kRespSlverr || burst.resp == kRespDecerr;
     for (const auto &[key, job] : appended->second) {
+      if (failed && job->append_failed == 0) append_failure(*job, cycle_ + 1, "append write error", burst.addr);
       const auto line = append_lines_.find(key);
       if (line == append_lines_.end()) continue;
       for (auto &writer : line->second.writers)
@@ -699,6 +734,9 @@ void Scoreboard::complete(Job &job, const Record &record, bool lost) {
   const bool failed_append = append_failed_with_job(job);
   if (job.desc.append() && (record.committed() || failed_append)) check_append_writes(job);
   if (failed_append) follow_failed_append(job);
+  // the block has decided the append by the time it commits the record
+  if (job.valid && job.desc.append() && !job.expect.unread && !record.committed() && job.append_failed == 0)
+    append_failure(job, cycle_, "record with append-committed 0", 0);
 
   // the float64 checks see the job's own appended bytes where a younger append
   // of the sequence has already rewritten them
@@ -735,7 +773,124 @@ void Scoreboard::complete(Job &job, const Record &record, bool lost) {
   order_.push_back(&job);
   retired_.push_back(std::move(owned->second));
   active_.erase(owned);
+  retire_marks();
   if (on_job_done) on_job_done(job);
+}
+
+void Scoreboard::seq_clear(uint8_t seq) {
+  sequences_.append_failed[seq] = false;
+  seq_mark_[seq] = 0;
+  failed_appends_.erase(std::remove_if(failed_appends_.begin(), failed_appends_.end(),
+                                       [&](const Job *failed) { return failed->desc.seq == seq; }),
+                        failed_appends_.end());
+}
+
+// The block may know of an append's failure from the cycle after it takes the failing response
+// or beat (mark). Every younger job of the sequence still pending is marked then, and from then
+// on no job may read a range of the failed append. Reads of a line after its own OKAY response
+// and before the failure are only warned about (see the README).
+void Scoreboard::append_failure(Job &job, uint64_t mark, const char *cause, uint64_t addr) {
+  job.append_failed = mark;
+  TB_INFO("append of job %u (sequence %u) fails: %s at 0x%" PRIx64 ", younger jobs marked in cycle %" PRIu64,
+          job.index, job.desc.seq, cause, addr, mark);
+  int warned = 0;
+  for (const auto &read : job.answered_reads) {
+    if (++warned > 4) break;
+    TB_WARNING("rd%d ID %d read 0x%" PRIx64 " in cycle %" PRIu64 ", a line of the append of job %u that was answered "
+               "OKAY before the append failed",
+               read.port, read.id, read.addr, read.cycle, job.index);
+  }
+  job.answered_reads.clear();
+  failed_appends_.push_back(&job);
+  if (seq_mark_[job.desc.seq] == 0) {
+    seq_mark_[job.desc.seq] = mark;
+    seq_mark_by_[job.desc.seq] = job.index;
+  }
+  for (auto &[index, pending] : active_) {
+    Job &younger = *pending;
+    if (younger.serial <= job.serial || younger.desc.seq != job.desc.seq || !younger.valid || younger.expect.unread ||
+        younger.done || younger.marked != 0)
+      continue;
+    younger.marked = mark;
+    younger.marked_by = job.index;
+    marked_.push_back(&younger);
+  }
+}
+
+// Q, source, scratch, block-table lines, scale pairs and KV lines of a job
+bool Scoreboard::needs(const Job &job, uint64_t lo, uint64_t hi) const {
+  if (!job.valid) return false;
+  auto overlaps = [&](uint64_t first, uint64_t end) { return lo < end && hi > first; };
+  const Descriptor &desc = job.desc;
+  const int n = desc.n();
+  const uint32_t parts = partition_count(desc.len, job.cfg.part_len);
+  if (overlaps(desc.query_ptr, desc.query_ptr + uint64_t{kQueryRowBytes} * 8 * n)) return true;
+  if (desc.append() && overlaps(desc.source_ptr, desc.source_ptr + uint64_t{kSourceTokenBytes} * n)) return true;
+  if (parts > 1 && overlaps(desc.scratch_ptr, desc.scratch_ptr + scratch_bytes(n, parts))) return true;
+  const auto blocks = static_cast<uint32_t>(job.entries.size());
+  if (overlaps(desc.table_ptr, desc.table_ptr + ((4 * uint64_t{blocks} + 63) & ~uint64_t{63}))) return true;
+  if (overlaps(job.cfg.scale_base, job.cfg.scale_base + 4 * uint64_t{job.cfg.pool_pages})) {
+    const uint32_t read_len = desc.append() ? desc.len - n : desc.len;
+    for (uint32_t b = 0; b < blocks && b * kPageTokens < read_len; b++) {
+      const uint64_t pair = job.cfg.scale_base + 4 * (uint64_t{job.entries[b]} + 2 * desc.kv_head);
+      if (overlaps(pair, pair + 8)) return true;
+    }
+  }
+  for (const auto &segment : job.segments) {
+    const uint64_t first = segment.page + 64 * static_cast<uint64_t>(segment.first);
+    if (overlaps(first, first + 64 * static_cast<uint64_t>(segment.count))) return true;
+  }
+  return false;
+}
+
+void Scoreboard::check_failed_ranges(const ReadBurst &burst) {
+  for (const Job *failed : failed_appends_) {
+    for (const auto &[lo, hi] : failed->append_ranges) {
+      if (burst.addr >= hi || burst.end() <= lo) continue;
+      TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 "), which the failed append of job %u reserved at "
+               "0x%" PRIx64 " (failure known in cycle %" PRIu64 ")",
+               burst.port, burst.id, burst.addr, burst.end(), failed->index, lo, failed->append_failed);
+      break;
+    }
+  }
+}
+
+// A read is taken for a marked job's when only marked jobs need its bytes. Its issue is the first
+// cycle of arvalid, so a read that the block had presented before the mark is not counted.
+void Scoreboard::check_marked_read(const ReadBurst &burst) {
+  const uint64_t issue = cycle_ - (burst.accept_cycle - burst.valid_cycle);
+  for (const Job *marked : marked_) {
+    if (marked->done || issue <= marked->marked || !needs(*marked, burst.addr, burst.end())) continue;
+    bool other = false;
+    for (const auto &[index, pending] : active_) {
+      const Job &job = *pending;
+      if (&job == marked || job.done || job.expect.unread || (job.marked != 0 && issue > job.marked)) continue;
+      if (needs(job, burst.addr, burst.end())) {
+        other = true;
+        break;
+      }
+    }
+    if (other) return;
+    TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") from cycle %" PRIu64 " for job %u, which the failed "
+             "append of job %u marked in cycle %" PRIu64,
+             burst.port, burst.id, burst.addr, burst.end(), issue, marked->index, marked->marked_by, marked->marked);
+    return;
+  }
+}
+
+// marks end with the marked jobs' records, and a failed append's ranges with the last of them
+void Scoreboard::retire_marks() {
+  marked_.erase(std::remove_if(marked_.begin(), marked_.end(), [](const Job *job) { return job->done; }),
+                marked_.end());
+  failed_appends_.erase(std::remove_if(failed_appends_.begin(), failed_appends_.end(),
+                                       [&](const Job *failed) {
+                                         if (!failed->done) return false;
+                                         for (const Job *job : marked_)
+                                           if (job->desc.seq == failed->desc.seq && job->serial > failed->serial)
+                                             return false;
+                                         return true;
+                                       }),
+                        failed_appends_.end());
 }
 
 void Scoreboard::finish() {

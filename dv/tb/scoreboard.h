@@ -44,6 +44,7 @@ struct Job {
   };
   std::vector<Segment> segments;   // KV lines the job reads from memory
   std::vector<uint64_t> append_keys;   // its lines in the append-write table
+  std::vector<std::pair<uint64_t, uint64_t>> append_ranges;   // lines and scale pairs that its append writes
   // bytes of the reference memory before the model's append writes, to undo an append that failed
   std::vector<bza_model::Write> append_undo;
 
@@ -63,6 +64,19 @@ struct Job {
     uint64_t write = 0;            // first append write beat
   };
   AppendTimes times;
+
+  // Marks by a failed append. A job is marked by the earliest cycle in which the block may know
+  // that an older append of its sequence failed, and issues no read after that cycle.
+  uint64_t marked = 0;               // 0: not marked
+  uint16_t marked_by = 0;
+  uint64_t append_failed = 0;        // mark cycle of its own failed append, 0: not known to fail
+  struct AnsweredRead {
+    uint64_t cycle;
+    int port;
+    uint8_t id;
+    uint64_t addr;
+  };
+  std::vector<AnsweredRead> answered_reads;   // reads of its appended lines after their OKAY response
 
   bool done = false;
   bool discarded = false;
@@ -92,6 +106,9 @@ class Scoreboard : public AxiObserver {
 
   // end of test: every job has its record, every KV line read as often as needed
   void finish();
+
+  // SEQ_CLEAR: jobs validated afterwards are not marked by the sequence's earlier failure
+  void seq_clear(uint8_t seq);
 
   bool all_done() const { return active_.empty(); }
   size_t pending() const { return active_.size(); }
@@ -198,6 +215,11 @@ class Scoreboard : public AxiObserver {
   void drop_append_writer(Job &job);
   Job *claim_append_write(uint64_t lo, uint64_t hi, uint64_t burst_serial);
   bool rewritten_later(const Job &job, uint64_t addr) const;
+  void append_failure(Job &job, uint64_t mark, const char *cause, uint64_t addr);
+  bool needs(const Job &job, uint64_t lo, uint64_t hi) const;
+  void check_failed_ranges(const ReadBurst &burst);
+  void check_marked_read(const ReadBurst &burst);
+  void retire_marks();
 
   Memory &mem_;
   Memory &ref_;
@@ -227,6 +249,10 @@ class Scoreboard : public AxiObserver {
   std::unordered_map<uint64_t, std::vector<std::pair<uint64_t, Job *>>> burst_appends_;
   uint64_t next_serial_ = 0;
   bza_model::SequenceState sequences_{};
+  std::vector<Job *> failed_appends_;     // their ranges may not be read until the marked jobs end
+  std::vector<Job *> marked_;             // pending jobs with a mark
+  std::array<uint64_t, 256> seq_mark_{};  // mark of a sequence's failure, for jobs validated later
+  std::array<uint16_t, 256> seq_mark_by_{};
 };
 
 }  // namespace tb

@@ -151,7 +151,7 @@ void Software::abort(uint16_t index) { bench_.write(reg::kAbort, index); }
 
 void Software::seq_clear(uint8_t seq) {
   bench_.write(reg::kSeqClear, seq);
-  bench_.sb.sequences().append_failed[seq] = false;
+  bench_.sb.seq_clear(seq);
 }
 
 void Software::ring_reset() {
