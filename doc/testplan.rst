@@ -192,6 +192,15 @@ These top-level tests of the CI list check rules that cross units.
      - a younger append whose writes wait at a stalled write channel when an older
        append of its sequence fails on a write: DEPENDENCY, not committed, nothing
        of it written
+   * - ``hazard_marked_tail_scale_read``
+     - three fresh sequences in turn, with n = 2 on the ROWS=32 harness and 1 on
+       ROWS=8. Append A opens page 1, append B of the same sequence appends the next
+       positions into that page, so its tail scale-pair read waits for A's pair, and
+       job C reads B's positions. The failure is A's scale-pair write answered
+       SLVERR 3,000 cycles late, A's source read answered SLVERR as late, or the K
+       write of an older append answered SLVERR as late while A holds the pair. B
+       and C must end with DEPENDENCY, the pair must not be read after the failing
+       response, and after ``SEQ_CLEAR`` the same jobs end OK
    * - ``append_query_error_early``, ``append_query_error_late``
      - an append job (n = 3 on the ROWS=32 harness, 1 on ROWS=8) with a read error
        on one Q line, followed by a younger append and a reader of its sequence.

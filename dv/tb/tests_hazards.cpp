@@ -412,4 +412,107 @@ TB_TEST(hazard_marked_append_write_withdrawn, 0x5EED0B08, 8) {
   env.finish();
 }
 
+namespace {
+
+struct FailedWrites : AxiObserver {
+  explicit FailedWrites(Bench &owner) : bench(owner) { owner.axi.add_observer(this); }
+  void on_write_response(const WriteBurst &burst) override {
+    if (burst.resp == kRespSlverr || burst.resp == kRespDecerr) failed.emplace_back(bench.cycle(), burst.addr);
+  }
+  Bench &bench;
+  std::vector<std::pair<uint64_t, uint64_t>> failed;
+};
+
+enum class TailFailure { kPairWrite, kSource, kOlderWrite };
+
+// A opens page 1 of a fresh sequence and fails after its reservation, or an older append O
+// fails while A holds the pair. B appends the next positions into page 1, so its tail scale-pair
+// read waits on A's pair, and C reads B's positions. B and C are marked from the cycle after
+// the failing response or beat, and neither may ever read the pair.
+void marked_tail_round(Env &env, const FailedWrites &watch, uint8_t seq_id, TailFailure failure) {
+  constexpr int kLate = 3000;
+  Bench &bench = env.bench;
+  const int n = std::min(2, Bench::rows() / 8);
+  const bool older_fails = failure == TailFailure::kOlderWrite;
+  Sequence &sequence = env.work.sequence(seq_id, older_fails ? 16 - n : 16, 64);
+  const uint64_t pair = env.work.scale_addr(env.work.k_page(sequence, 0, 16));
+
+  if (older_fails) {
+    const Descriptor first = env.work.job(seq_id, 0, 16, n, true);
+    const uint64_t line = env.work.token_addr(sequence, 0, 15, false);
+    add_error(bench, line, kTokenBytes, true);
+    add_latency(bench, line, kTokenBytes, kLate);
+    bench.sw.submit(first, expect_append_failed(kWriteError));
+  }
+  const Descriptor older = env.work.job(seq_id, 0, 16 + n, n, true);
+  const Descriptor younger = env.work.job(seq_id, 0, 16 + 2 * n, n, true);
+  const Descriptor reader = env.work.job(seq_id, 0, 16 + 2 * n, 1, false);
+  if (failure == TailFailure::kPairWrite) {
+    add_error(bench, pair, 8, true);
+    add_latency(bench, pair, 8, kLate);
+  } else if (failure == TailFailure::kSource) {
+    add_error(bench, older.source_ptr, 64, false);
+    add_latency(bench, older.source_ptr, kSourceTokenBytes * n, kLate);
+  }
+  bench.sw.submit(older, older_fails ? expect_append_failed(kDependency)
+                                     : expect_append_failed(failure == TailFailure::kSource ? kReadError : kWriteError));
+  bench.sw.submit(younger, expect_append_failed(kDependency));
+  bench.sw.submit(reader, expect_status({kDependency}));
+  const size_t errors_before = bench.sb.read_errors.size();
+  const size_t failed_before = watch.failed.size();
+  bench.sw.doorbell();
+
+  uint64_t failed_cycle = 0;
+  if (failure == TailFailure::kSource) {
+    bench.wait([&] { return bench.sb.read_errors.size() > errors_before; }, kJobTimeout, "A's failing source beat");
+    failed_cycle = bench.sb.read_errors[errors_before].cycle;
+  } else {
+    bench.wait([&] { return watch.failed.size() > failed_before; }, kJobTimeout, "the failing append write response");
+    failed_cycle = watch.failed[failed_before].first;
+  }
+  const uint64_t younger_query = first_read_cycle(bench, younger.query_ptr, younger.query_ptr + kQueryRowBytes);
+  TB_CHECK(younger_query != 0, "setup: B had issued no Q read when the append failed in cycle %" PRIu64,
+           failed_cycle);
+  TB_CHECK(first_read_cycle(bench, pair, pair + 8) == 0,
+           "setup: the pair was read before the append failed in cycle %" PRIu64, failed_cycle);
+  bench.sw.wait_done(kJobTimeout);
+
+  uint64_t pair_reads = 0;
+  for (const auto &read : bench.sb.reads) {
+    if (read.addr >= pair + 8 || read.end <= pair) continue;
+    if (++pair_reads <= 4)
+      TB_ERROR("sequence %u: tail scale pair of page 1 read on rd%d in cycle %" PRIu64 ", %" PRIu64
+               " cycles after the failing response (B and C marked in cycle %" PRIu64 ")",
+               seq_id, read.port, read.cycle, read.cycle - failed_cycle, failed_cycle + 1);
+  }
+  TB_INFO("sequence %u: B's Q read in cycle %" PRIu64 ", append failed in cycle %" PRIu64 ", %" PRIu64
+          " reads of the pair",
+          seq_id, younger_query, failed_cycle, pair_reads);
+  TB_CHECK((bench.read(reg::kSeqFailed) & (1u << seq_id)) != 0, "sequence %u not marked failed", seq_id);
+
+  bench.sw.seq_clear(seq_id);
+  bench.axi.error_rules.clear();
+  bench.axi.latency_rules.clear();
+  if (older_fails) bench.sw.submit(env.work.job(seq_id, 0, 16, n, true), expect_append_ok());
+  bench.sw.submit(env.work.job(seq_id, 0, 16 + n, n, true), expect_append_ok());
+  bench.sw.submit(env.work.job(seq_id, 0, 16 + 2 * n, n, true), expect_append_ok());
+  bench.sw.submit(env.work.job(seq_id, 0, 16 + 2 * n, 1, false), expect_ok());
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+}
+
+}  // namespace
+
+// the failing write is A's scale pair, A's source read, or the K line of an older append
+TB_TEST(hazard_marked_tail_scale_read, 0x5EED0B09, 8) {
+  Env env(seed);
+  FailedWrites watch(env.bench);
+  env.start();
+  marked_tail_round(env, watch, 1, TailFailure::kPairWrite);
+  marked_tail_round(env, watch, 2, TailFailure::kSource);
+  marked_tail_round(env, watch, 3, TailFailure::kOlderWrite);
+  clean_batch(env, 10);
+  env.finish();
+}
+
 }  // namespace tb
