@@ -120,6 +120,13 @@ void AxiMemory::reset() {
   cycles_out_of_reset_ = 0;
 }
 
+void AxiMemory::release_reads(uint64_t lo, uint64_t hi) {
+  for (auto &port : ports_)
+    for (auto &burst : port.bursts)
+      if (burst.beat == 0 && burst.ready_cycle > cycle_ && overlaps(burst.addr, burst.end(), lo, hi))
+        burst.ready_cycle = cycle_ + draw_latency(port.rng, burst.addr, burst.end(), false);
+}
+
 void AxiMemory::drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &write, bool in_reset) {
   const uint64_t now = cycle_ + 1;
 

@@ -181,6 +181,10 @@ class AxiMemory {
   // memory system reset: every transfer in flight is dropped
   void reset();
 
+  // read bursts that overlap [lo, hi) and whose first beat is not yet due take a fresh latency
+  // from now, for a test that has held them with a latency rule and removed the rule
+  void release_reads(uint64_t lo, uint64_t hi);
+
   uint8_t read_resp(uint64_t lo, uint64_t hi, bool write) const;
   bool any_error(uint64_t addr, size_t len, bool write) const;
 

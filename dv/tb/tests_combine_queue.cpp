@@ -53,7 +53,10 @@ class SplitWatch : public AxiObserver {
   void on_read_address(const ReadBurst &burst) override {
     const uint64_t now = bench_.cycle();
     if (burst.id < 8 && pages_.count(burst.addr & ~uint64_t{kPageBytes - 1}) && kv_first == kNever) kv_first = now;
-    if (burst.id >= 8 && in_scratch(burst.addr) && scratch_first == kNever) scratch_first = now;
+    if (burst.id >= 8 && in_scratch(burst.addr)) {
+      if (scratch_first == kNever) scratch_first = now;
+      scratch_last_issue = now;
+    }
   }
 
   void on_read_beat(const ReadBurst &burst, int beat, uint8_t) override {
@@ -92,6 +95,7 @@ class SplitWatch : public AxiObserver {
   }
 
   uint64_t lines() const { return lines_; }
+  bool partials_sent() const { return partial_seen_.size() == lines_; }
   bool reading_done() const { return scratch_lines == lines_; }
 
   uint64_t kv_first = kNever;
@@ -101,6 +105,7 @@ class SplitWatch : public AxiObserver {
   uint64_t partial_error = kNever;
   uint64_t partial_error_addr = 0;
   uint64_t scratch_first = kNever;
+  uint64_t scratch_last_issue = kNever;
   uint64_t scratch_last = kNever;
   uint64_t scratch_lines = 0;
   uint64_t output_first = kNever;
@@ -604,6 +609,112 @@ TB_TEST(combine_beside_decode_saturated_short, 0x5EED0E05, 8) {
   TB_CHECK(gap <= kDecodeGapLimit,
            "no decode job completed for %" PRIu64 " cycles while the combine ran (limit %" PRIu64 ")", gap,
            kDecodeGapLimit);
+  env.finish();
+}
+
+namespace {
+
+// A combine is long above 120 records, so four partitions of 32 rows (128 records) are the fewest
+// that make one. The specification bounds the short job's wait at 3,000 cycles for long jobs of 120
+// partitions, whose turns are longer than those of these jobs.
+constexpr uint32_t kQueuePartLen = 32;
+constexpr uint32_t kLongParts = 4;
+constexpr int kLongJobs = 4;
+constexpr uint32_t kShortParts = 2;
+constexpr uint64_t kShortWaitLimit = 3000;
+constexpr int kHeld = 1000000;
+
+}  // namespace
+
+// Four long split jobs of n = 4 and a short split job, then unsplit jobs of five other sequences.
+// A combine reads faster than the next job's partials are written, so the long jobs' scratch reads
+// are held until the last long job has every partial answered, and then answered at the memory
+// model's latency from that cycle on. The short job becomes ready with the four long jobs combining
+// or waiting. Its first scratch read must follow its last partial write response within the
+// specification's bound, and the long combines must read one at a time.
+TB_TEST(combine_long_four_short, 0x5EED0E06, 32) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sw.cfg.part_len = kQueuePartLen;
+  env.start();
+
+  std::vector<std::unique_ptr<SplitWatch>> long_watches;
+  std::vector<std::pair<uint64_t, uint64_t>> long_scratch;
+  std::vector<uint16_t> long_index;
+  for (uint8_t s = 1; s <= kLongJobs; s++) {
+    env.work.sequence(s, kLongParts * kQueuePartLen);
+    const Descriptor desc = env.work.job(s, 0, kLongParts * kQueuePartLen, 4, false);
+    long_scratch.emplace_back(desc.scratch_ptr, desc.scratch_ptr + scratch_bytes(4, kLongParts));
+    bench.axi.latency_rules.push_back(
+        LatencyRule{long_scratch.back().first, long_scratch.back().second, kHeld, Transfers::kReads});
+    long_watches.push_back(std::make_unique<SplitWatch>(bench, env, desc, kQueuePartLen));
+    long_index.push_back(bench.sw.submit(desc, expect_ok()));
+  }
+  env.work.sequence(5, kShortParts * kQueuePartLen);
+  const Descriptor short_desc = env.work.job(5, 0, kShortParts * kQueuePartLen, 1, false);
+  SplitWatch short_watch(bench, env, short_desc, kQueuePartLen);
+  const uint16_t short_index = bench.sw.submit(short_desc, expect_ok());
+  for (uint8_t s = 6; s <= 10; s++) {
+    Sequence &sequence = env.work.sequence(s, static_cast<uint32_t>(bench.rng.range(8, 28)), 32);
+    const int n = static_cast<int>(bench.rng.range(1, 4));
+    sequence.length += n;
+    bench.sw.submit(env.work.job(s, 0, sequence.length, n, true), expect_append_ok());
+    bench.sw.submit(env.work.job(s, 0, sequence.length, 1, false), expect_ok());
+  }
+  bench.sw.doorbell();
+
+  bench.wait(
+      [&] {
+        for (const auto &watch : long_watches)
+          if (watch->partials_done == kNever) return false;
+        return true;
+      },
+      kJobTimeout, "every partial of the long jobs answered");
+  const uint64_t release = bench.cycle();
+  bench.axi.latency_rules.clear();
+  for (const auto &[lo, hi] : long_scratch) bench.axi.release_reads(lo, hi);
+  bench.sw.wait_done(kJobTimeout);
+
+  const uint64_t ready = short_watch.partials_done;
+  TB_CHECK(ready != kNever && short_watch.scratch_first != kNever, "the short job never combined");
+  TB_CHECK(ready >= release, "setup: the short job was ready in cycle %" PRIu64 ", before the release in cycle %" PRIu64,
+           ready, release);
+  int queued = 0;
+  for (int j = 0; j < kLongJobs; j++) {
+    const SplitWatch &watch = *long_watches[j];
+    check_reads_after_partials(watch, "long job");
+    const Job *job = bench.sb.find(long_index[j]);
+    const uint64_t record = job ? job->record_cycle : kNever;
+    if (watch.partials_done <= ready && record > ready) queued++;
+    TB_INFO("long job %u: partials answered in cycle %" PRIu64 ", scratch reads issued from %" PRIu64 " to %" PRIu64
+            ", record in cycle %" PRIu64,
+            long_index[j], watch.partials_done, watch.scratch_first, watch.scratch_last_issue, record);
+  }
+  check_reads_after_partials(short_watch, "short job");
+  TB_CHECK(queued == kLongJobs,
+           "setup: %d of the %d long jobs were combining or waiting when the short job became ready in cycle %" PRIu64,
+           queued, kLongJobs, ready);
+
+  // long combines read one at a time
+  std::vector<const SplitWatch *> order;
+  for (const auto &watch : long_watches) order.push_back(watch.get());
+  std::sort(order.begin(), order.end(),
+            [](const SplitWatch *a, const SplitWatch *b) { return a->scratch_first < b->scratch_first; });
+  for (size_t j = 1; j < order.size(); j++)
+    TB_CHECK(order[j]->scratch_first > order[j - 1]->scratch_last_issue,
+             "a long combine issued its first scratch read in cycle %" PRIu64 " before the long combine that started "
+             "before it issued its last in cycle %" PRIu64,
+             order[j]->scratch_first, order[j - 1]->scratch_last_issue);
+
+  const Job *short_job = bench.sb.find(short_index);
+  const uint64_t wait = short_watch.scratch_first - ready;
+  TB_INFO("long scratch reads released in cycle %" PRIu64 "; short job %u: partials answered in cycle %" PRIu64
+          ", first scratch read %" PRIu64 " cycles later (limit %" PRIu64 "), record in cycle %" PRIu64,
+          release, short_index, ready, wait, kShortWaitLimit, short_job ? short_job->record_cycle : kNever);
+  TB_CHECK(wait <= kShortWaitLimit,
+           "the short job's first scratch read came %" PRIu64 " cycles after its last partial write response (limit "
+           "%" PRIu64 ")",
+           wait, kShortWaitLimit);
   env.finish();
 }
 
