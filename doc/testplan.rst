@@ -488,13 +488,29 @@ ROWS=32 harness.
        before slot 3 is filled by one doorbell per pass, with SLVERR on slot 3 and
        then on slot 5, and ``ERR_ADDR`` must be the descriptor's own address.
 
+   * - ``hub_saturated_beside_long_combine``
+     - a job of 120 partitions of 8 rows combines on the ROWS=32 harness while
+       software keeps 24 append jobs of n = 4 pending, whose Q (8 KB each), source,
+       block-table and scale-pair reads back up on every port. From the first to
+       the last scratch beat no stretch without one may exceed 1,000 cycles, a
+       bound that the test derives from the round robin, the latency and the
+       sharing of the R channel next to its constant.
+
+``hub_slow_readers_beside_combine`` and ``combine_beside_decode_saturated_short`` do
+not cover that case. The first combines 64 partitions beside append jobs of n = 1,
+the second 240 partitions of 8 rows beside decode appends of n = 1, and neither
+measures the progress of the combine's own reads.
+
 The five tests were run once through the list runner (``+jobs=3``) on the shared
 machine, and all of them passed. The longest took 52 s of wall time
 (``hub_reservation_wait_full_table``). In ``hub_slow_readers_beside_combine`` the
 longest stretch of a port without a metadata burst other than scratch was 377
 cycles, and the longest without a descriptor read 1,487 cycles. No test was run
 against a design with a planted fault, so what each of them catches has not been
-measured.
+measured. ``hub_saturated_beside_long_combine`` was run alone and passed in 78 s of
+wall time. Its combine read 16,320 lines at 1.110 beats per cycle while 83 append
+jobs were submitted and 297 Q bursts issued, and the longest stretch without a
+scratch beat was 89 cycles.
 
 Soak runs
 ---------

@@ -552,4 +552,107 @@ TB_TEST(hub_split_4k_error_address, 0x5EED1005, 8) {
   env.finish();
 }
 
+// A job of 120 partitions of 8 rows combines while software keeps 24 append jobs of n = 4 pending,
+// each with 8 KB of Q, 2 KB of source, table lines and scale pairs, so that the other metadata
+// reads of every port back up beside the combine's. The combine's scratch beats must keep coming.
+TB_TEST(hub_saturated_beside_long_combine, 0x5EED1006, 32) {
+  // A waiting scratch burst is served after at most one other metadata burst of its port (round
+  // robin), answered within 167 cycles, and shares the R channel with at most 7 other bursts of 32
+  // beats (249 cycles at the 10% stall). The limit is about twice that sum.
+  constexpr uint32_t kParts = 120;
+  constexpr uint32_t kPartLen = 16;
+  constexpr int kSequences = 32;
+  constexpr int kDepth = 24;
+  constexpr int kQueryTokens = 4;
+  constexpr uint64_t kScratchGapLimit = 1000;
+
+  Env env(seed);
+  Bench &bench = env.bench;
+  bench.sb.keep_read_log = false;
+  MetaLog log(env);
+  env.start();
+
+  Rng rng(seed ^ 0x5A7);
+  for (int s = 0; s < kSequences; s++) {
+    const auto length = static_cast<uint32_t>(rng.range(32, 96));
+    env.work.sequence(static_cast<uint8_t>(s), length, length + 256);
+  }
+  const uint32_t len = kParts * kPartLen;
+  env.work.sequence(100, len);
+  const Descriptor combining = env.work.job(100, 0, len, 1, false, kPartLen);
+  const uint64_t scratch_end = combining.scratch_ptr + scratch_bytes(1, kParts);
+  const uint64_t first_page = env.work.token_addr(env.work.seq(100), 0, 0, false);
+  uint64_t kv_first = 0;
+  std::vector<uint64_t> scratch_beats;
+  std::set<uint64_t> scratch_seen;
+  struct ScratchWatch : AxiObserver {
+    std::function<void(const ReadBurst &)> address;
+    std::function<void(const ReadBurst &, int)> beat;
+    void on_read_address(const ReadBurst &burst) override { address(burst); }
+    void on_read_beat(const ReadBurst &burst, int index, uint8_t) override { beat(burst, index); }
+  } watch;
+  watch.address = [&](const ReadBurst &burst) {
+    if (burst.id < 8 && burst.addr < first_page + kPageBytes && burst.end() > first_page && kv_first == 0)
+      kv_first = bench.cycle();
+  };
+  watch.beat = [&](const ReadBurst &burst, int index) {
+    const uint64_t addr = burst.beat_addr(index);
+    if (burst.id < 8 || addr < combining.scratch_ptr || addr >= scratch_end) return;
+    scratch_beats.push_back(bench.cycle());
+    scratch_seen.insert(addr);
+  };
+  bench.axi.add_observer(&watch);
+
+  // PART_LEN applies to the combining job alone
+  const Config decode_config = bench.sw.cfg;
+  Config split_config = decode_config;
+  split_config.part_len = kPartLen;
+  bench.sw.configure(split_config);
+  bench.sw.run(combining, expect_ok());
+  bench.wait([&] { return kv_first != 0; }, 20000, "the first KV read of the split job");
+  bench.sw.configure(decode_config);
+
+  std::set<uint16_t> stream;
+  int submitted = 0;
+  int completed = 0;
+  bench.sb.on_job_done = [&](const Job &job) {
+    if (stream.count(job.index)) completed++;
+  };
+  int next = 0;
+  auto top_up = [&] {
+    while (submitted - completed < kDepth) {
+      Sequence &sequence = env.work.seq(static_cast<uint8_t>(next));
+      next = (next + 1) % kSequences;
+      sequence.length += kQueryTokens;
+      stream.insert(bench.sw.submit(env.work.job(sequence.id, 0, sequence.length, kQueryTokens, true),
+                                    expect_append_ok()));
+      submitted++;
+    }
+    bench.sw.doorbell();
+  };
+  const uint64_t lines = uint64_t{kParts} * 8 * kScratchRecordBeats;
+  auto reading_done = [&] { return scratch_seen.size() >= lines; };
+  while (!reading_done()) {
+    top_up();
+    bench.wait([&] { return submitted - completed < kDepth || reading_done(); }, 4 * kJobTimeout,
+               "an append record or the end of the combine's reads");
+  }
+  bench.sw.wait_done(4 * kJobTimeout);
+
+  TB_CHECK(!scratch_beats.empty(), "the split job read no scratch");
+  const uint64_t from = scratch_beats.front();
+  const uint64_t to = scratch_beats.back();
+  const uint64_t gap = longest_gap(scratch_beats, from, to);
+  TB_INFO("combine read %zu scratch lines from cycle %" PRIu64 " to %" PRIu64 " (%.3f beats per cycle), %d append "
+          "jobs of n = %d submitted, longest stretch without a scratch beat %" PRIu64 " cycles (limit %" PRIu64 ")",
+          scratch_seen.size(), from, to, static_cast<double>(scratch_beats.size()) / static_cast<double>(to - from + 1),
+          submitted, kQueryTokens, gap, kScratchGapLimit);
+  for (int kind : {kDescriptorRead, kTableRead, kScaleRead, kQueryRead, kSourceRead})
+    TB_INFO("%s bursts during the combine: %" PRIu64, kMetaNames[kind], count_in(log.by_kind[kind], from, to));
+  TB_CHECK(count_in(log.by_kind[kQueryRead], from, to) > 0, "setup: no Q read during the combine");
+  TB_CHECK(gap <= kScratchGapLimit, "no scratch beat for %" PRIu64 " cycles during the combine (limit %" PRIu64 ")",
+           gap, kScratchGapLimit);
+  env.finish();
+}
+
 }  // namespace tb
