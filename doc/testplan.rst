@@ -520,6 +520,10 @@ Soak runs
 processes at a time (half of ``JOBS`` unless given). It is not part of CI. Each run draws its whole
 workload from its seed and is checked by the reference model and the scoreboards
 of ``dv/tb``, as every other top-level test is, and by the counters at its end.
+Every run has the one-hour limit of ``make soak`` except ``soak_random`` seed 16 on
+the ROWS=32 build, whose line sets 7,200 s because its workload took 4,533 s and
+4,907 s on a loaded machine. The cycle limits inside the test are the same for every
+seed.
 
 .. list-table:: What one soak run draws
    :header-rows: 1

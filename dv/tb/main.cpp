@@ -155,6 +155,7 @@ struct Entry {
   bool rows8 = false;
   std::string seed;
   std::string known;
+  int timeout = 0;   // seconds, 0: the runner's +timeout
 };
 
 std::vector<Entry> read_list(const std::string &path) {
@@ -177,6 +178,8 @@ std::vector<Entry> read_list(const std::string &path) {
         entry.rows8 = true;
       else if (word.rfind("seed=", 0) == 0)
         entry.seed = word.substr(5);
+      else if (word.rfind("timeout=", 0) == 0)
+        entry.timeout = std::atoi(word.c_str() + 8);
     }
     entries.push_back(entry);
   }
@@ -446,11 +449,12 @@ int run_list(const Args &args) {
       const pid_t done = waitpid(child.pid, &status, WNOHANG);
       const double seconds =
           std::chrono::duration<double>(std::chrono::steady_clock::now() - child.start).count();
-      if (done == 0 && seconds < args.timeout) {
+      const Entry &entry = entries[child.entry];
+      const int limit = entry.timeout > 0 ? entry.timeout : args.timeout;
+      if (done == 0 && seconds < limit) {
         i++;
         continue;
       }
-      const Entry &entry = entries[child.entry];
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
       const std::string shown = entry.seed.empty() ? entry.name : entry.name + " seed " + entry.seed;
       std::string result;
@@ -459,7 +463,7 @@ int run_list(const Args &args) {
       if (done == 0) {
         kill(child.pid, SIGKILL);
         waitpid(child.pid, &status, 0);
-        result = "killed after " + std::to_string(args.timeout) + " s";
+        result = "killed after " + std::to_string(limit) + " s";
       } else {
         result = last_result(child.log, &warnings);
         pass = WIFEXITED(status) && WEXITSTATUS(status) == 0 && result == "PASS";
