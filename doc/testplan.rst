@@ -309,15 +309,17 @@ harness.
        rules and the memory model next to its constant.
    * - ``combine_long_four_short``
      - four split jobs of n = 4 with 4 partitions of 32 tokens (128 records, the
-       fewest that make a combine long), a short job of 2 partitions of 8 rows, then
-       append and read jobs of five other sequences. A combine reads faster than the
-       next job's partials are written, so the long jobs' scratch reads are held
-       until the last long job has every partial answered, and are then answered at
-       the memory model's latency. The short job must become ready with the four
-       long jobs combining or waiting, the long combines must issue their scratch
-       reads one at a time, and the short job's first scratch read must follow the
-       response to its last partial write within 3,000 cycles. The specification
-       gives that bound for long jobs of 120 partitions, whose turns are longer.
+       fewest that make a combine long) and append and read jobs of five other
+       sequences, then, once those have ended, a short job of 2 partitions of 8
+       rows. A combine reads faster than the next job's partials are written, so
+       the long jobs' scratch reads are held until the short job's last partial
+       write is answered, and are answered at the memory model's latency from then
+       on. The short job must become ready with the four long jobs combining or
+       waiting. On each port at most one scratch read of a long combine may follow
+       the first one of the long combine that started after it, and the short job's
+       first scratch read must follow the response to its last partial write within
+       3,000 cycles. The specification gives that bound for long jobs of 120
+       partitions, whose turns are longer.
 
 Each test of both sections was run once on the ROWS=8 harness, and
 ``combine_read_rate_whole`` on the ROWS=32 harness. Three fail as known issues,
@@ -327,10 +329,10 @@ goes 4,875 cycles without an unsplit record, and
 ``combine_beside_decode_saturated_short`` completes no decode job during the 55,119
 cycles of its combine. The others pass.
 
-``combine_long_four_short`` was run on the ROWS=32 harness at -O1 and took 42 s of
-wall time. It fails as a known issue: the long combines read side by side (the
-second issued its first scratch read in cycle 10,508, while the first read until
-cycle 16,736), and the short job's first scratch read came 8,095 cycles after the
+``combine_long_four_short`` fails as a known issue (``make -f dv/tb/tb.mk tb-run
+TEST=combine_long_four_short``, 18 s of wall time at -O1). The long combines read
+side by side: on every port 24 scratch reads of each long combine follow the first
+one of the next. The short job's first scratch read comes 8,112 cycles after the
 response to its last partial write.
 
 The combiner also has a testbench of its own (``dv/unit/comb``), because its read

@@ -56,6 +56,7 @@ class SplitWatch : public AxiObserver {
     if (burst.id >= 8 && in_scratch(burst.addr)) {
       if (scratch_first == kNever) scratch_first = now;
       scratch_last_issue = now;
+      scratch_issues.emplace_back(now, burst.port);
     }
   }
 
@@ -106,6 +107,7 @@ class SplitWatch : public AxiObserver {
   uint64_t partial_error_addr = 0;
   uint64_t scratch_first = kNever;
   uint64_t scratch_last_issue = kNever;
+  std::vector<std::pair<uint64_t, int>> scratch_issues;   // cycle and port of every scratch read
   uint64_t scratch_last = kNever;
   uint64_t scratch_lines = 0;
   uint64_t output_first = kNever;
@@ -626,12 +628,13 @@ constexpr int kHeld = 1000000;
 
 }  // namespace
 
-// Four long split jobs of n = 4 and a short split job, then unsplit jobs of five other sequences.
-// A combine reads faster than the next job's partials are written, so the long jobs' scratch reads
-// are held until the last long job has every partial answered, and then answered at the memory
-// model's latency from that cycle on. The short job becomes ready with the four long jobs combining
-// or waiting. Its first scratch read must follow its last partial write response within the
-// specification's bound, and the long combines must read one at a time.
+// Four long split jobs of n = 4 and unsplit jobs of five other sequences, then a short split job
+// once those have ended. A combine reads faster than the next job's partials are written, so the
+// long jobs' scratch reads are held until the short job has every partial answered, and answered
+// at the memory model's latency from that cycle on. The short job thus becomes ready with the four
+// long jobs combining or waiting and no other job in the block. Its first scratch read must follow
+// its last partial write response within the specification's bound, and the long combines must
+// read one at a time.
 TB_TEST(combine_long_four_short, 0x5EED0E06, 32) {
   Env env(seed);
   Bench &bench = env.bench;
@@ -650,26 +653,33 @@ TB_TEST(combine_long_four_short, 0x5EED0E06, 32) {
     long_watches.push_back(std::make_unique<SplitWatch>(bench, env, desc, kQueuePartLen));
     long_index.push_back(bench.sw.submit(desc, expect_ok()));
   }
-  env.work.sequence(5, kShortParts * kQueuePartLen);
-  const Descriptor short_desc = env.work.job(5, 0, kShortParts * kQueuePartLen, 1, false);
-  SplitWatch short_watch(bench, env, short_desc, kQueuePartLen);
-  const uint16_t short_index = bench.sw.submit(short_desc, expect_ok());
+  std::vector<uint16_t> other_index;
   for (uint8_t s = 6; s <= 10; s++) {
     Sequence &sequence = env.work.sequence(s, static_cast<uint32_t>(bench.rng.range(8, 28)), 32);
     const int n = static_cast<int>(bench.rng.range(1, 4));
     sequence.length += n;
-    bench.sw.submit(env.work.job(s, 0, sequence.length, n, true), expect_append_ok());
-    bench.sw.submit(env.work.job(s, 0, sequence.length, 1, false), expect_ok());
+    other_index.push_back(bench.sw.submit(env.work.job(s, 0, sequence.length, n, true), expect_append_ok()));
+    other_index.push_back(bench.sw.submit(env.work.job(s, 0, sequence.length, 1, false), expect_ok()));
   }
   bench.sw.doorbell();
-
   bench.wait(
       [&] {
         for (const auto &watch : long_watches)
           if (watch->partials_done == kNever) return false;
+        for (uint16_t index : other_index) {
+          const Job *job = bench.sb.find(index);
+          if (!job || !job->done) return false;
+        }
         return true;
       },
-      kJobTimeout, "every partial of the long jobs answered");
+      kJobTimeout, "every partial of the long jobs answered and the other jobs ended");
+
+  env.work.sequence(5, kShortParts * kQueuePartLen);
+  const Descriptor short_desc = env.work.job(5, 0, kShortParts * kQueuePartLen, 1, false);
+  SplitWatch short_watch(bench, env, short_desc, kQueuePartLen);
+  const uint16_t short_index = bench.sw.submit(short_desc, expect_ok());
+  bench.sw.doorbell();
+  bench.wait([&] { return short_watch.partials_done != kNever; }, kJobTimeout, "the short job's last partial answered");
   const uint64_t release = bench.cycle();
   bench.axi.latency_rules.clear();
   for (const auto &[lo, hi] : long_scratch) bench.axi.release_reads(lo, hi);
@@ -677,8 +687,6 @@ TB_TEST(combine_long_four_short, 0x5EED0E06, 32) {
 
   const uint64_t ready = short_watch.partials_done;
   TB_CHECK(ready != kNever && short_watch.scratch_first != kNever, "the short job never combined");
-  TB_CHECK(ready >= release, "setup: the short job was ready in cycle %" PRIu64 ", before the release in cycle %" PRIu64,
-           ready, release);
   int queued = 0;
   for (int j = 0; j < kLongJobs; j++) {
     const SplitWatch &watch = *long_watches[j];
@@ -691,20 +699,39 @@ TB_TEST(combine_long_four_short, 0x5EED0E06, 32) {
             long_index[j], watch.partials_done, watch.scratch_first, watch.scratch_last_issue, record);
   }
   check_reads_after_partials(short_watch, "short job");
+
   TB_CHECK(queued == kLongJobs,
            "setup: %d of the %d long jobs were combining or waiting when the short job became ready in cycle %" PRIu64,
            queued, kLongJobs, ready);
 
-  // long combines read one at a time
+  // Long combines read one at a time. On each port at most one burst of an older long combine,
+  // queued before the younger one's first, may follow the younger one's first address.
   std::vector<const SplitWatch *> order;
   for (const auto &watch : long_watches) order.push_back(watch.get());
   std::sort(order.begin(), order.end(),
             [](const SplitWatch *a, const SplitWatch *b) { return a->scratch_first < b->scratch_first; });
-  for (size_t j = 1; j < order.size(); j++)
-    TB_CHECK(order[j]->scratch_first > order[j - 1]->scratch_last_issue,
-             "a long combine issued its first scratch read in cycle %" PRIu64 " before the long combine that started "
-             "before it issued its last in cycle %" PRIu64,
-             order[j]->scratch_first, order[j - 1]->scratch_last_issue);
+  for (size_t j = 1; j < order.size(); j++) {
+    for (int p = 0; p < kReadPorts; p++) {
+      uint64_t first = kNever;
+      for (const auto &[cycle, port] : order[j]->scratch_issues) {
+        if (port != p) continue;
+        first = cycle;
+        break;
+      }
+      if (first == kNever) continue;
+      int later = 0;
+      uint64_t last = 0;
+      for (const auto &[cycle, port] : order[j - 1]->scratch_issues) {
+        if (port != p || cycle <= first) continue;
+        later++;
+        last = cycle;
+      }
+      TB_CHECK(later <= 1,
+               "rd%d: %d scratch reads of a long combine came after the first one, in cycle %" PRIu64 ", of the long "
+               "combine that started after it, the last in cycle %" PRIu64,
+               p, later, first, last);
+    }
+  }
 
   const Job *short_job = bench.sb.find(short_index);
   const uint64_t wait = short_watch.scratch_first - ready;
