@@ -211,6 +211,18 @@ These top-level tests of the CI list check rules that cross units.
        ``SEQ_CLEAR`` the positions are appended again and read. Late, the append
        must commit with every line written and the younger jobs end OK
 
+``hazard_marked_tail_scale_read`` also relies on the scoreboard's rules for jobs
+marked by a failed append (Top-level testbench, Invariants), which every test
+applies. In its first two sequences the append that opened page 1 is the one that
+fails, and the younger job's tail scale-pair read is never issued. The third
+sequence fails as a known issue on both harnesses (``make -f dv/tb/tb.mk tb-run
+TEST=hazard_marked_tail_scale_read`` with ROWS=32 and ROWS=8). The older append's K
+write is answered SLVERR, the writes of the append that opened page 1 are answered
+OKAY in the next cycles, and the pair is then read on two ports 4 and 5 cycles after
+the mark cycle. The specification bounds the mark only by the release of the failed
+append's own tracker entries, and the pair is not one of them, so this failure
+rests on the scoreboard's choice of the earliest mark cycle.
+
 Translation ahead of the fetch slot
 -----------------------------------
 
