@@ -521,10 +521,10 @@ machine, and all of them passed. The longest took 52 s of wall time
 longest stretch of a port without a metadata burst other than scratch was 377
 cycles, and the longest without a descriptor read 1,487 cycles. No test was run
 against a design with a planted fault, so what each of them catches has not been
-measured. ``hub_saturated_beside_long_combine`` was run alone and passed in 78 s of
-wall time. Its combine read 16,320 lines at 1.110 beats per cycle while 83 append
-jobs were submitted and 297 Q bursts issued, and the longest stretch without a
-scratch beat was 89 cycles.
+measured. ``hub_saturated_beside_long_combine`` passes (``make -f dv/tb/tb.mk tb-run
+TEST=hub_saturated_beside_long_combine``, 35 s of wall time). Its combine reads
+16,320 lines at 1.110 beats per cycle while 83 append jobs are submitted and 297 Q
+bursts issued, and the longest stretch without a scratch beat is 89 cycles.
 
 Soak runs
 ---------
