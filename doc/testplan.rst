@@ -223,6 +223,13 @@ the mark cycle. The specification bounds the mark only by the release of the fai
 append's own tracker entries, and the pair is not one of them, so this failure
 rests on the scoreboard's choice of the earliest mark cycle.
 
+With these rules every other test of the CI list was run once through the list
+runner (``+jobs=2``) and passed, apart from ``append_overlap_five_jobs`` as its
+known issue. ``order_dependency_after_commit``, ``order_younger_early_abort`` and
+``order_younger_early_scale_slverr`` print the warning for a line answered OKAY
+before the failure: the scale pair that the failing append opened is read twice,
+about 3,000 cycles before that append's K write fails.
+
 Translation ahead of the fetch slot
 -----------------------------------
 
@@ -537,7 +544,9 @@ of ``dv/tb``, as every other top-level test is, and by the counters at its end.
 Every run has the one-hour limit of ``make soak`` except ``soak_random`` seed 16 on
 the ROWS=32 build, whose line sets 7,200 s because its workload took 4,533 s and
 4,907 s on a loaded machine. The cycle limits inside the test are the same for every
-seed.
+seed. The 40 ROWS=8 lines were run once through the list runner with the
+scoreboard's rules for marked jobs, and all passed. They took the mark from a write
+error 4 times, from a source beat 5 times and from a record 153 times.
 
 .. list-table:: What one soak run draws
    :header-rows: 1
