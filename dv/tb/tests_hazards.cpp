@@ -454,8 +454,10 @@ void marked_tail_round(Env &env, const FailedWrites &watch, uint8_t seq_id, Tail
     add_error(bench, older.source_ptr, 64, false);
     add_latency(bench, older.source_ptr, kSourceTokenBytes * n, kLate);
   }
-  bench.sw.submit(older, older_fails ? expect_append_failed(kDependency)
-                                     : expect_append_failed(failure == TailFailure::kSource ? kReadError : kWriteError));
+  uint8_t older_status = kWriteError;
+  if (older_fails) older_status = kDependency;
+  if (failure == TailFailure::kSource) older_status = kReadError;
+  bench.sw.submit(older, expect_append_failed(older_status));
   bench.sw.submit(younger, expect_append_failed(kDependency));
   bench.sw.submit(reader, expect_status({kDependency}));
   const size_t errors_before = bench.sb.read_errors.size();
