@@ -192,6 +192,15 @@ These top-level tests of the CI list check rules that cross units.
      - a younger append whose writes wait at a stalled write channel when an older
        append of its sequence fails on a write: DEPENDENCY, not committed, nothing
        of it written
+   * - ``hazard_marked_tail_scale_read``
+     - three fresh sequences in turn, with n = 2 on the ROWS=32 harness and 1 on
+       ROWS=8. Append A opens page 1, append B of the same sequence appends the next
+       positions into that page, so its tail scale-pair read waits for A's pair, and
+       job C reads B's positions. The failure is A's scale-pair write answered
+       SLVERR 3,000 cycles late, A's source read answered SLVERR as late, or the K
+       write of an older append answered SLVERR as late while A holds the pair. B
+       and C must end with DEPENDENCY, the pair must not be read after the failing
+       response, and after ``SEQ_CLEAR`` the same jobs end OK
    * - ``append_query_error_early``, ``append_query_error_late``
      - an append job (n = 3 on the ROWS=32 harness, 1 on ROWS=8) with a read error
        on one Q line, followed by a younger append and a reader of its sequence.
@@ -201,6 +210,25 @@ These top-level tests of the CI list check rules that cross units.
        nothing and set SEQ_FAILED, the younger jobs end with DEPENDENCY, and after
        ``SEQ_CLEAR`` the positions are appended again and read. Late, the append
        must commit with every line written and the younger jobs end OK
+
+``hazard_marked_tail_scale_read`` also relies on the scoreboard's rules for jobs
+marked by a failed append (Top-level testbench, Invariants), which every test
+applies. In its first two sequences the append that opened page 1 is the one that
+fails, and the younger job's tail scale-pair read is never issued. The third
+sequence fails as a known issue on both harnesses (``make -f dv/tb/tb.mk tb-run
+TEST=hazard_marked_tail_scale_read`` with ROWS=32 and ROWS=8). The older append's K
+write is answered SLVERR, the writes of the append that opened page 1 are answered
+OKAY in the next cycles, and the pair is then read on two ports 4 and 5 cycles after
+the mark cycle. The specification bounds the mark only by the release of the failed
+append's own tracker entries, and the pair is not one of them, so this failure
+rests on the scoreboard's choice of the earliest mark cycle.
+
+With these rules every other test of the CI list was run once through the list
+runner (``+jobs=2``) and passed, apart from ``append_overlap_five_jobs`` as its
+known issue. ``order_dependency_after_commit``, ``order_younger_early_abort`` and
+``order_younger_early_scale_slverr`` print the warning for a line answered OKAY
+before the failure: the scale pair that the failing append opened is read twice,
+about 3,000 cycles before that append's K write fails.
 
 Translation ahead of the fetch slot
 -----------------------------------
@@ -255,7 +283,8 @@ Background combine
 
 These tests check that a split job combines after its partial writes are answered
 and that other jobs go on while combines run, queue or are cut short. All but
-``combine_read_rate_whole`` run on the ROWS=8 harness.
+``combine_read_rate_whole`` and ``combine_long_four_short`` run on the ROWS=8
+harness.
 
 .. list-table::
    :header-rows: 1
@@ -297,6 +326,19 @@ and that other jobs go on while combines run, queue or are cut short. All but
        256 to 1,024 tokens pending. While the combine reads, no stretch without a
        decode record exceeds 10,000 cycles. The test derives the bound from the bus
        rules and the memory model next to its constant.
+   * - ``combine_long_four_short``
+     - four split jobs of n = 4 with 4 partitions of 32 tokens (128 records, the
+       fewest that make a combine long) and append and read jobs of five other
+       sequences, then, once those have ended, a short job of 2 partitions of 8
+       rows. A combine reads faster than the next job's partials are written, so
+       the long jobs' scratch reads are held until the short job's last partial
+       write is answered, and are answered at the memory model's latency from then
+       on. The short job must become ready with the four long jobs combining or
+       waiting. On each port at most one scratch read of a long combine may follow
+       the first one of the long combine that started after it, and the short job's
+       first scratch read must follow the response to its last partial write within
+       3,000 cycles. The specification gives that bound for long jobs of 120
+       partitions, whose turns are longer.
 
 Each test of both sections was run once on the ROWS=8 harness, and
 ``combine_read_rate_whole`` on the ROWS=32 harness. Three fail as known issues,
@@ -305,6 +347,12 @@ because the combine reads slowly and holds back other jobs:
 goes 4,875 cycles without an unsplit record, and
 ``combine_beside_decode_saturated_short`` completes no decode job during the 55,119
 cycles of its combine. The others pass.
+
+``combine_long_four_short`` fails as a known issue (``make -f dv/tb/tb.mk tb-run
+TEST=combine_long_four_short``, 18 s of wall time at -O1). The long combines read
+side by side: on every port 24 scratch reads of each long combine follow the first
+one of the next. The short job's first scratch read comes 8,112 cycles after the
+response to its last partial write.
 
 The combiner also has a testbench of its own (``dv/unit/comb``), because its read
 order, region reuse and merge arithmetic are reached only slowly from the top level.
@@ -461,13 +509,29 @@ ROWS=32 harness.
        before slot 3 is filled by one doorbell per pass, with SLVERR on slot 3 and
        then on slot 5, and ``ERR_ADDR`` must be the descriptor's own address.
 
+   * - ``hub_saturated_beside_long_combine``
+     - a job of 120 partitions of 8 rows combines on the ROWS=32 harness while
+       software keeps 24 append jobs of n = 4 pending, whose Q (8 KB each), source,
+       block-table and scale-pair reads back up on every port. From the first to
+       the last scratch beat no stretch without one may exceed 1,000 cycles, a
+       bound that the test derives from the round robin, the latency and the
+       sharing of the R channel next to its constant.
+
+``hub_slow_readers_beside_combine`` and ``combine_beside_decode_saturated_short`` do
+not cover that case. The first combines 64 partitions beside append jobs of n = 1,
+the second 240 partitions of 8 rows beside decode appends of n = 1, and neither
+measures the progress of the combine's own reads.
+
 The five tests were run once through the list runner (``+jobs=3``) on the shared
 machine, and all of them passed. The longest took 52 s of wall time
 (``hub_reservation_wait_full_table``). In ``hub_slow_readers_beside_combine`` the
 longest stretch of a port without a metadata burst other than scratch was 377
 cycles, and the longest without a descriptor read 1,487 cycles. No test was run
 against a design with a planted fault, so what each of them catches has not been
-measured.
+measured. ``hub_saturated_beside_long_combine`` passes (``make -f dv/tb/tb.mk tb-run
+TEST=hub_saturated_beside_long_combine``, 35 s of wall time). Its combine reads
+16,320 lines at 1.110 beats per cycle while 83 append jobs are submitted and 297 Q
+bursts issued, and the longest stretch without a scratch beat is 89 cycles.
 
 Soak runs
 ---------
@@ -477,6 +541,12 @@ Soak runs
 processes at a time (half of ``JOBS`` unless given). It is not part of CI. Each run draws its whole
 workload from its seed and is checked by the reference model and the scoreboards
 of ``dv/tb``, as every other top-level test is, and by the counters at its end.
+Every run has the one-hour limit of ``make soak`` except ``soak_random`` seed 16 on
+the ROWS=32 build, whose line sets 7,200 s because its workload took 4,533 s and
+4,907 s on a loaded machine. The cycle limits inside the test are the same for every
+seed. The 40 ROWS=8 lines were run once through the list runner with the
+scoreboard's rules for marked jobs, and all passed. They took the mark from a write
+error 4 times, from a source beat 5 times and from a record 153 times.
 
 .. list-table:: What one soak run draws
    :header-rows: 1

@@ -110,6 +110,7 @@ void AxiMemory::reset() {
     port.presented = Presented{};
     port.current_id = 0xFF;
     port.rready_low = false;
+    port.ar_waiting = false;
   }
   write_.bursts.clear();
   write_.early.clear();
@@ -117,6 +118,13 @@ void AxiMemory::reset() {
   write_.presented = false;
   write_.bready_low = false;
   cycles_out_of_reset_ = 0;
+}
+
+void AxiMemory::release_reads(uint64_t lo, uint64_t hi) {
+  for (auto &port : ports_)
+    for (auto &burst : port.bursts)
+      if (burst.beat == 0 && burst.ready_cycle > cycle_ && overlaps(burst.addr, burst.end(), lo, hi))
+        burst.ready_cycle = cycle_ + draw_latency(port.rng, burst.addr, burst.end(), false);
 }
 
 void AxiMemory::drive(std::array<ReadPortIn, kReadPorts> &read, WritePortIn &write, bool in_reset) {
@@ -246,7 +254,13 @@ void AxiMemory::sample(const std::array<ReadPortOut, kReadPorts> &read, const Wr
       port.presented.valid = false;
     }
 
-    if (out.arvalid && port.arready) accept_read(p, out, cycle);
+    if (out.arvalid && port.arready) {
+      accept_read(p, out, cycle);
+      port.ar_waiting = false;
+    } else if (out.arvalid && !port.ar_waiting) {
+      port.ar_waiting = true;
+      port.ar_valid_since = cycle;
+    }
 
     port.stats.cycles++;
     port.stats.outstanding_sum += port.bursts.size();
@@ -315,6 +329,7 @@ void AxiMemory::accept_read(int p, const ReadPortOut &out, uint64_t cycle) {
   burst.len = out.arlen;
   burst.size = out.arsize;
   burst.accept_cycle = cycle;
+  burst.valid_cycle = port.ar_waiting ? port.ar_valid_since : cycle;
 
   if (out.arburst != 1) TB_ERROR("rd%d: arburst %d is not INCR (addr 0x%llx)", p, out.arburst,
                                  static_cast<unsigned long long>(out.araddr));

@@ -106,6 +106,7 @@ struct ReadBurst {
   int len = 0;
   int size = 0;
   uint64_t accept_cycle = 0;
+  uint64_t valid_cycle = 0;   // first cycle of arvalid for this burst
   uint64_t ready_cycle = 0;
   int beat = 0;
   bool error_burst = false;
@@ -180,6 +181,10 @@ class AxiMemory {
   // memory system reset: every transfer in flight is dropped
   void reset();
 
+  // read bursts that overlap [lo, hi) and whose first beat is not yet due take a fresh latency
+  // from now, for a test that has held them with a latency rule and removed the rule
+  void release_reads(uint64_t lo, uint64_t hi);
+
   uint8_t read_resp(uint64_t lo, uint64_t hi, bool write) const;
   bool any_error(uint64_t addr, size_t len, bool write) const;
 
@@ -221,6 +226,8 @@ class AxiMemory {
     Presented presented;
     uint8_t current_id = 0xFF;
     bool arready = false;
+    bool ar_waiting = false;
+    uint64_t ar_valid_since = 0;
     bool withheld = false;
     RUse use = kUseIdle;
     bool rready_low = false;
