@@ -886,17 +886,49 @@ partition, M*, sum* and acc* are that partition's values.
 A combine reads the rows of its job in order. For each row it reads the first beat
 of the row's last record, which holds M*, and then the row's 17P beats in address
 order, in bursts of at most 32 beats that do not cross a 4 KB boundary. These are
-metadata bursts (IDs 8 to 15). A combine has at most 3 bursts outstanding on each
-port, so at least one metadata burst of every port remains for the block's other
-metadata reads. While other metadata reads wait for a port, a combine takes a
-further burst of that port only while it has fewer than 2 outstanding there, and a
-combine read and other metadata reads that wait for the same port are served
-round robin, so that neither side can hold the other off. Under the memory model below and under both return policies, with no other
-job reading, a combine of 120 partitions of 32 rows reads at least 1.5 beats per
-cycle summed over the four ports, from its first scratch read to its last scratch
-beat.
+metadata bursts (IDs 8 to 15). The combines of all jobs together have at most 3
+bursts outstanding on each port, so at least one metadata burst of every port
+remains for the block's other metadata reads. While other metadata reads wait for a
+port, the combines take a further burst of that port only while they have fewer
+than 2 outstanding there, and combine reads and other metadata reads that wait for
+the same port are served round robin, so that neither side can hold the other off.
+Under the memory model below and under both return policies, with no other job
+reading, a combine of 120 partitions of 32 rows reads at least 1.5 beats per cycle
+summed over the four ports, from its first scratch read to its last scratch beat.
 
-A combine holds back no other job. Partitions of other jobs are computed, written
+Up to four jobs combine at once, and their combines may end in any order. A
+combine is long when it reads more than 120 records (P x 8n > 120, that is more
+than 2,040 beats of records), and short otherwise. The block applies two rules to
+them:
+
+* Long combines read one at a time. A long combine issues its first scratch read
+  only after every long combine that started before it has issued its last, so
+  long combines end in the order in which they started. They start in the order
+  in which the last partitions of their jobs were computed.
+* At most three long combines are started at once, so a place is always left for a
+  short one.
+
+The oldest long combine and every short combine read in turns of whole rows. A
+turn reads rows of one job until at least 512 beats of records have been
+requested in it, so it holds at most 17P + 511 beats of records and one M* beat
+per row. A combine that is allowed to read waits at most for the rest of the turn
+in progress and one turn of each other combine allowed to read. A stopped combine
+takes no turn.
+
+A short job whose last partial write is answered while no other short job waits
+for a combine or combines starts its combine at once. Its first scratch read then
+waits at most for the rest of one turn of the oldest long combine, which is the
+only other combine allowed to read. Under the memory model with no other job
+reading, when four jobs of 120 partitions and n = 4 combine or wait and a short
+split job follows, the short job's first scratch read address is sent within 3,000
+cycles of the write response of its last partial write.
+
+A combine writes the outputs of each row as one burst of four beats, or two where
+the row crosses a 4 KB boundary, and its log-sum-exp words as ceil(n / 2) bursts
+of one beat.
+
+Apart from the order of long combines, a combine holds back no other job.
+Partitions of other jobs are computed, written
 and retired while it runs, and only the records of the combining job's own
 sequence wait for its record. The record of a job that combines is written after
 every scratch read and every output and log-sum-exp write of its combine has
@@ -986,6 +1018,10 @@ resource.
      - Every partial write is acknowledged before the first combine read of the
        job, so the combine reads what the partitions wrote (see Combining
        partitions).
+   * - combines of several jobs
+     - Up to four run at once and end in any order. Long combines read one at a
+       time, in the order in which they started, and a short combine reads beside
+       the oldest long one in turns of whole rows (see Combining partitions).
    * - scratch areas of two jobs in the job table that overlap
      - Undefined data for both jobs (see Scratch partials).
    * - output area of a job in the job table that overlaps the output or scratch

@@ -677,8 +677,8 @@ and hands complete rows to the normalization that both paths share.
      - its last partition retires
    * - ready list
      - ``bza_wb_ready``
-     - a ready bit and two links for each of the 64 jobs, and each job's
-       parameters in a 64 x 133-bit RAM
+     - a ready bit, a long bit and two links for each of the 64 jobs, and each
+       job's parameters in a 64 x 133-bit RAM
      - it moves to the combine queue, or is unlinked once stopped
    * - combine queue
      - ``bza_wb_ready``
@@ -739,16 +739,29 @@ of that partition is held back. It is sent once the job leaves the combine, so t
 scheduler's count of write-back retirements, and with it the job's end, waits for
 the combine without any change to the scheduler.
 
-The ready list is a doubly linked list over the job numbers: a ready bit, a next
-link and a previous link of 6 bits for each of the 64 jobs, a head, a tail and a
-non-empty flag. It holds every job of the job table, so an append is never refused.
-It makes at most one change per cycle, in this priority:
+A job whose combine reads more than ``COMB_LONG_RECORDS`` (120) records, P x 8n
+of them, is long, and every other split job is short. The test is made once, at the
+append, by ``comb_long`` of ``bza_wb_pkg``, and costs a 14 x 3-bit product and a
+compare.
 
-1. append the job of a retiring last partition at the tail;
+The ready list holds two lists, one of short and one of long jobs, each in the
+order of the appends. They share a ready bit, a next link and a previous link of 6
+bits for each of the 64 jobs, and each has its own head, tail and non-empty flag. A
+long bit per job records which list a ready job is in. The lists hold every job of
+the job table, so an append is never refused. They make at most one change per
+cycle, in this priority:
+
+1. append the job of a retiring last partition at the tail of its list;
 2. unlink the lowest-numbered ready job that is stopped (``job_kill`` set, or failed
    in the write-back unit), and send its retirement, in a cycle in which the
    retirement port is free;
-3. unlink the head into the lowest free entry of the combine queue.
+3. unlink the head of one list into the lowest free entry of the combine queue.
+
+The head of the long list may take a free entry only while at least two entries
+are free or no entry holds a long job. At most three entries therefore hold long
+jobs, and at least one entry is always free or held by a short job. When both heads
+may move, the lists take turns, so neither can hold the other back for more than
+one move.
 
 Two last partitions of split jobs are at least two partitions apart, so appends
 leave the other changes at least every second cycle.
@@ -761,12 +774,12 @@ record.
 Combine queue
 ~~~~~~~~~~~~~
 
-The combine queue has ``COMB_ENTRIES`` (4) entries. The head of the ready list moves
-into the lowest free entry, and that entry's number is written to a start list of four
-places, so entries are started in the order in which they were filled. Entries end in
-any order, because the combiner serves its entries in turns (see Read engine, merge
-and row registers), and a ring of entries would keep every other entry waiting behind
-a long combine. Running and ended entries own the
+The combine queue has ``COMB_ENTRIES`` (4) entries. A head of the ready list moves
+into the lowest free entry with its long bit, and that entry's number is written to a
+start list of four places, so entries are started in the order in which they were
+filled. Entries end in any order, because the combiner serves its entries in turns
+(see Turns), and a ring of entries would keep every other entry waiting behind a long
+combine. Running and ended entries own the
 write-back owners 8 to 11 (owners 0 to 7 are the partition slots, ``OWNER_W`` is 4),
 so their output and log-sum-exp bursts are counted against the entry, dropped at
 issue while the entry's job is stopped, and their write errors reported against its
@@ -920,12 +933,7 @@ For each row the read engine first reads the header beat of the row's last recor
 which holds M*, and then the row's 17P beats in address order in bursts of up to 32
 beats, each cut at a 4 KB boundary. It keeps the read position of every entry it has
 taken (next row, row base, stride and the offset of the last record) and serves the
-entries in turns of whole rows. An entry keeps the turn for its next row until it has
-issued ``COMB_TURN_BEATS`` (512) data beats in the turn, and the turn then passes to
-the next entry held, in entry order. A row of a 120-partition job (2,040 data beats)
-is a turn of its own, while all 8 rows of a job of two partitions and one query token
-(34 data beats a row) fit in one turn, so a short combine waits for at most one row of
-a long one. Two cycles at the start of every row choose the entry and form the
+entries in turns of whole rows (see Turns). Two cycles at the start of every row choose the entry and form the
 address of its M* beat. The engine runs ahead into later rows, of the same or another
 entry, while buffer space lasts. It issues at most one burst per cycle,
 to the next port in rotation that has a free combiner ID, skipping ports that have
@@ -946,7 +954,9 @@ behind three combine bursts on every port. When both may take the port, it alter
 between them, as the port does between KV and metadata. A combine burst therefore
 waits for at most one hub burst on its port once it is below 2 outstanding there,
 a hub burst for at most one combine burst, and the combiner, with three IDs, never
-takes a port's fourth metadata burst.
+takes a port's fourth metadata burst. The IDs, regions and ``comb_count_q`` belong to
+the combiner, not to an entry, so these limits hold for all combines together, as
+:doc:`interface` requires.
 Combine reads are not checked against the write tracker, because a job's scratch
 area belongs to it alone.
 
@@ -955,9 +965,12 @@ three IDs, 384 beats in all. A region is reserved when its burst is issued, so a
 beat of the combiner never waits, and is freed when the merge has taken the burst's
 last beat. Each bank keeps even and odd beats in separate RAMs, so two consecutive
 beats of one burst can be read in one cycle. After ``stop`` the merge goes on taking
-the entry's beats in request order as they arrive and discards them, so every region
-of the entry is freed once its burst has returned, and the entry ends when the last
-of them is free. No region is reserved for a burst whose address is not sent. When
+the entry's bursts in request order and discards them. A discarded burst is freed
+when it is at the head of the request order and all its beats have arrived, so the
+regions of a stopped entry are freed in their own places in the read order, after
+every earlier burst of the other entries has been merged, and never before their
+beats have arrived. The entry ends when its end marker, which follows all of them,
+reaches the head. No region is reserved for a burst whose address is not sent. When
 the combiner holds no entry, every region is free and no combiner burst is
 outstanding, which the combiner's checker asserts.
 
@@ -980,9 +993,18 @@ has 16 places, one for each of the 12 regions and one for the end marker of each
 the 4 entries. Once an entry has issued its last burst, the engine pushes the entry's
 end marker and drops its read position. The entry whose row is being read is closed
 in the same way in the cycle after its ``stop`` rises, and any other stopped entry
-when its turn comes. The request order therefore holds complete rows, a partial row
-only when its entry's marker follows it at once, and markers between rows, and the
-merge never sees the bursts of two rows interleaved.
+at the next row boundary, ahead of every turn. The request order therefore holds
+complete rows, a partial row only when its entry's marker follows it at once, and
+markers between rows, and the merge never sees the bursts of two rows interleaved.
+
+Exactly one end marker is pushed for every entry taken, because the held bit of the
+entry is cleared as its marker is pushed and only a held entry is chosen. An entry
+whose ``stop`` rises in the cycle of its last read does not issue that read, since
+no burst of a stopped entry is issued, and goes to its marker with a partial last
+row. When ``stop`` rises after the last read has issued, the engine is already on
+its way to the marker, which is pushed once. An entry stopped at a row start, while
+it is chosen or its M* address is formed, goes to its marker without a read of that
+row.
 
 The buffer registers every R beat once on its way from the read port and writes it
 into its region, even beats into one RAM and odd beats into the other. The read-out
@@ -1017,6 +1039,52 @@ A read error is found in request order. When the read-out would take a beat of a
 burst of which any beat has returned SLVERR or DECERR, it raises ``error_valid`` with
 the burst's first address, once for each entry, and keeps the beat in the buffer
 until ``error_ready``. Rows merged after the error carry undefined data.
+
+Turns
+~~~~~
+
+The read engine keeps a long bit for every entry it holds, set at the start from
+``comb_long`` of the start fields, and an age bit for every pair of entries, set
+when the younger one is taken. An entry may take a turn when it is short, or when it
+is long and no long entry taken before it is still held. Only the oldest long entry
+held and the short entries therefore read. A long entry has its first turn after
+the long entry before it has pushed its end marker, so long entries are read one
+after another in the order in which they were taken, and the first of them ends
+after about the time it would take alone.
+
+At the start of every row the engine chooses one of the entries it holds, in this
+priority:
+
+1. a stopped entry, the lowest first, which pushes its end marker without a turn;
+2. the entry of the turn in progress, while it has issued fewer than
+   ``COMB_TURN_BEATS`` (512) data beats in the turn;
+3. the next entry that may take a turn, in entry order after the entry of the last
+   turn, which begins a new turn. The entry of the last turn comes last.
+
+Choosing an entry for a row takes two cycles, and closing a stopped entry two
+cycles that leave the turn in progress and its count unchanged. A turn therefore
+holds at most 17P + 511 data beats of its entry and one M* beat per row. A row of a
+120-partition job (2,040 data beats) is a turn of its own, while all 8 rows of a
+job of two partitions and one query token (34 data beats a row) fit in one turn.
+Within a turn the engine waits only for a free region, a free place in the request
+order or a free address register, and it issues at most one burst per cycle, so a
+turn lasts as long as its beats take at the read rate. At the 1.5 beats per cycle
+of :doc:`interface`, a turn of one row of 120 partitions (2,041 beats) takes about
+1,360 cycles.
+
+An entry that may take a turn waits at most for the rest of the turn in progress
+and one turn of each other entry that may take one, so for at most three turns. A
+short entry taken while every other entry held is long waits for the rest of one
+turn of the oldest long entry. Take four jobs of 120 partitions and n = 4 that
+complete one after another. Three take entries and the fourth stays at the head of
+the long list, because the last free entry is kept from it. A short split job
+appended after them goes into the free entry within a few cycles, and issues its
+first read after at most 2,041 beats of the oldest long job. The oldest long job
+ends after 32 rows, near 43,500 cycles as if it were alone, and its entry then
+takes the fourth.
+
+Reset clears the held, long and age bits, the turn count and the long bits and
+lists of the ready list, and the engine starts by choosing.
 
 Read budget
 ~~~~~~~~~~~
@@ -1068,8 +1136,9 @@ below 1.5 beats per cycle, and the batch's scale-pair and Q reads wait longer.
 Order and errors
 ~~~~~~~~~~~~~~~~
 
-Combines start in the order of the ready list, which is the order of the last
-partitions' retirements and so the issue order of the jobs. Completion records of
+Combines start in the order of their ready list, which is the order of the last
+partitions' retirements and so the issue order of the jobs, and the two lists take
+turns. Combines end and retire in any order. Completion records of
 one sequence stay in descriptor order because the job queue links each job to the
 previous job of its sequence at validation. A job that ends while an older job of
 its sequence still combines waits for that job's record. The write-back unit
@@ -1084,6 +1153,18 @@ request of the entry and the writer drops every output and log-sum-exp burst of 
 entry at issue. The partition slots take their kill bits in the same way. Nothing of
 a marked job is therefore queued for a read port or the write manager after the
 first cycle after the mark, within the third cycle that :doc:`interface` allows.
+
+A read error is reported once for each combine. The buffer keeps a reported flag
+per entry, set when the error is raised and cleared when the entry is taken again,
+so a later failing burst of the same combine raises nothing, and the next job in the
+entry starts with its flag clear.
+
+Every row that the combiner presents is divided and written as one output burst of
+four beats, two where the row crosses a 4 KB boundary, and the log-sum-exp words of
+an entry go out as ceil(n / 2) bursts of one beat. An entry's pending beats are set
+to the 32n + ceil(n / 2) beats of these bursts at its start, and the entry retires
+when they have all been answered or dropped, whatever the state of the other
+entries.
 
 Nothing on the drain path waits for a read. The drain path shares only
 normalization with the combine, the combiner offers rows from its own registers,
@@ -1108,9 +1189,11 @@ drain for a read cannot close.
      - The entry is cancelled and its retirement sent. The start pointer steps
        over it.
    * - reading, merging
-     - ``stop`` rises. The combiner issues no further read of the entry, takes and
-       discards the beats of its reads in flight as they arrive, presents the
-       remaining rows at once, and ends the entry once its last region is free. The
+     - ``stop`` rises. The combiner issues no further read of the entry and closes
+       it, in the next cycle while its row is being read and otherwise at the next
+       row boundary. It discards the beats of its reads in flight in request order,
+       presents the remaining rows at once, and ends the entry once its last region
+       is free. The
        other entries go on being read and merged.
    * - presenting, writing
      - Output and log-sum-exp bursts of the entry are dropped at issue while its
@@ -1120,8 +1203,10 @@ drain for a read cannot close.
      - The combiner reports the failing burst on ``bza_comb_if``, the unit reports
        READ_ERROR and marks the job failed, which raises ``stop``.
    * - reset
-     - Every list, queue entry, pointer and counter is cleared. The memory system is
-       reset with the block, so no read or write is outstanding afterwards.
+     - Every list, queue entry, pointer and counter is cleared, with the long bits
+       of the ready list and the held, long and age bits and turn count of the read
+       engine. The memory system is reset with the block, so no read or write is
+       outstanding afterwards.
 
 Performance
 -----------
