@@ -7,6 +7,7 @@ module bza_wb_comb_chk
     input logic start_valid,
     input logic start_ready,
     input logic [COMB_ENTRY_W-1:0] start_entry,
+    input logic [QTOK_W-1:0] start_qtok,
     input logic [PART_CNT_W-1:0] start_count,
     input logic [ADDR_W-1:0] start_scratch,
     input logic [COMB_ENTRIES-1:0] stop,
@@ -23,8 +24,10 @@ module bza_wb_comb_chk
     input logic [AXI_LEN_W-1:0] ar_len[NUM_PORTS],
     input logic [NUM_PORTS-1:0] beat_valid,
     input logic [AXI_ID_W-1:0] beat_id[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] beat_last,
     input logic [COMB_PORT_BURSTS-1:0] region_busy[NUM_PORTS],
     input logic issue,
+    input logic [COMB_ENTRY_W-1:0] issue_entry,
     input logic [PORT_W-1:0] issue_port,
     input logic [COMB_REGION_W-1:0] issue_region,
     input logic free_valid,
@@ -35,13 +38,21 @@ module bza_wb_comb_chk
     input logic order_marker,
     input logic [COMB_ENTRY_W-1:0] order_entry,
     input logic order_mstar,
+    input logic [COMB_BEAT_W-1:0] order_beats_m1,
     input logic order_row_end,
     input logic order_space,
     input logic order_empty,
     input logic read_idle,
     input logic [COMB_ENTRIES-1:0] read_held,
+    input logic [COMB_ENTRIES-1:0] read_long,
     input logic reading_row,
     input logic [COMB_ENTRY_W-1:0] read_entry,
+    input logic choosing,
+    input logic marking,
+    input logic [COMB_ENTRY_W-1:0] mark_entry,
+    input logic turn_new,
+    input logic [COMB_ENTRY_W-1:0] turn_pick,
+    input logic turn_closed,
     input logic present_row,
     input logic [COMB_ENTRY_W-1:0] row_owner,
     input logic [COMB_ENTRIES-1:0] all_shown,
@@ -280,6 +291,240 @@ module bza_wb_comb_chk
                    |-> !any_busy)
   else $error("combiner regions reserved with no entry held");
 
+  // entries taken and not yet closed by their end marker, with their age and length
+  logic [COMB_ENTRIES-1:0] marked;
+  logic [COMB_ENTRIES-1:0] active;
+  logic [COMB_ENTRIES-1:0] long_entry;
+  logic [COMB_ENTRIES-1:0] taken_before[COMB_ENTRIES];
+  logic [STRIDE_W-1:0] stride[COMB_ENTRIES];
+  logic [QTOK_W-1:0] qtok[COMB_ENTRIES];
+
+  assign active = held & ~marked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked <= '0;
+      long_entry <= '0;
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        taken_before[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        if (start_valid && start_ready && start_entry == COMB_ENTRY_W'(e)) begin
+          marked[e] <= 1'b0;
+          long_entry[e] <= comb_long(start_qtok, start_count);
+          taken_before[e] <= active;
+        end else begin
+          if (order_push && order_marker && order_entry == COMB_ENTRY_W'(e)) begin
+            marked[e] <= 1'b1;
+          end
+          if (start_valid && start_ready) begin
+            taken_before[e][start_entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid && start_ready) begin
+      stride[start_entry] <= STRIDE_W'(start_count) * STRIDE_W'(SCRATCH_ROW_BEATS);
+      qtok[start_entry]   <= start_qtok;
+    end
+  end
+
+  // exactly one end marker per entry, after its last read and before its end
+  a_marker_once :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push && order_marker |->
+                   held[order_entry] && !marked[order_entry])
+  else $error("second end marker, or a marker of an entry not taken, for entry %0d", order_entry);
+
+  a_read_before_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push && !order_marker |->
+                   active[order_entry])
+  else $error("combiner read of entry %0d after its end marker", order_entry);
+
+  a_end_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> marked[end_entry])
+  else $error("combiner ended entry %0d without its end marker", end_entry);
+
+  // a stopped entry reads nothing and is closed in the next cycle or at the next row start
+  a_stop_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push && !order_marker |->
+                   !stop[order_entry])
+  else $error("combiner read of stopped entry %0d", order_entry);
+
+  a_stop_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) reading_row && stop[read_entry] |=>
+                   marking && mark_entry == $past(
+      read_entry
+  ))
+  else $error("stopped entry not closed in the cycle after its stop");
+
+  a_stop_between_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) choosing && (active & stop) != '0 |=>
+                   marking && stop[mark_entry])
+  else $error("stopped entry not closed at the row start");
+
+  // long entries are read one at a time in the order taken, the others in turns
+  logic [COMB_ENTRIES-1:0] older_long;
+  logic [COMB_ENTRIES-1:0] may_turn;
+
+  always_comb begin
+    for (int e = 0; e < COMB_ENTRIES; e++) begin
+      older_long[e] = (taken_before[e] & active & long_entry) != '0;
+      may_turn[e]   = active[e] && !stop[e] && !(long_entry[e] && older_long[e]);
+    end
+  end
+
+  a_long_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push && !order_marker |->
+                   !(long_entry[order_entry] && older_long[order_entry]))
+  else $error("long entry %0d read while an older long entry is open", order_entry);
+
+  a_turn_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_new |-> may_turn[turn_pick])
+  else $error("turn given to entry %0d, which may not take one", turn_pick);
+
+  // a turn reads one entry, at most COMB_TURN_BEATS - 1 data beats and one more row
+  logic [COMB_ENTRY_W-1:0] turn_entry;
+  int unsigned turn_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_data <= 0;
+    end else if (turn_new) begin
+      turn_data <= 0;
+    end else if (order_push && !order_marker && !order_mstar) begin
+      turn_data <= turn_data + int'(order_beats_m1) + 1;
+    end
+    if (turn_new) begin
+      turn_entry <= turn_pick;
+    end
+  end
+
+  a_turn_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push && !order_marker |->
+                   order_entry == turn_entry)
+  else $error("read of entry %0d in a turn of entry %0d", order_entry, turn_entry);
+
+  a_turn_length :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push && !order_marker &&
+                   !order_mstar |-> turn_data + int'(order_beats_m1) + 1 <=
+                   COMB_TURN_BEATS - 1 + int'(stride[order_entry]))
+  else $error("turn of entry %0d read more than %0d data beats", order_entry, turn_data);
+
+  // an entry that may read waits for at most one turn of each other entry
+  for (genvar e = 0; e < COMB_ENTRIES; e++) begin : g_wait
+    int unsigned passed;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !may_turn[e] || (turn_new && turn_pick == COMB_ENTRY_W'(e))) begin
+        passed <= 0;
+      end else if (turn_new) begin
+        passed <= passed + 1;
+      end
+    end
+
+    a_turn_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) passed <= COMB_ENTRIES - 1)
+    else $error("entry %0d passed over for %0d turns", e, passed);
+  end
+
+  // an entry ends only once every region of its reads has been freed
+  logic [COMB_ENTRY_W-1:0] region_entry[NUM_PORTS][COMB_PORT_BURSTS];
+  logic [COMB_ENTRIES-1:0] region_held;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      region_entry[issue_port][issue_region] <= issue_entry;
+    end
+  end
+
+  always_comb begin
+    region_held = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int r = 0; r < COMB_PORT_BURSTS; r++) begin
+        if (region_busy[p][r]) begin
+          region_held[region_entry[p][r]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_end_regions_free :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !region_held[end_entry])
+  else $error("entry %0d ended with a region still reserved", end_entry);
+
+  // at most three bursts of all entries together outstanding on a port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_outstanding
+    int unsigned outstanding;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        outstanding <= 0;
+      end else begin
+        outstanding <= outstanding + ((ar_valid[p] && ar_ready[p]) ? 1 : 0) -
+            ((beat_valid[p] && beat_last[p]) ? 1 : 0);
+      end
+    end
+
+    a_port_bursts :
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding <= COMB_PORT_BURSTS)
+    else $error("more than %0d combiner bursts outstanding on port %0d", COMB_PORT_BURSTS, p);
+  end
+
+  // one read error report per entry taken
+  logic [COMB_ENTRIES-1:0] error_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_taken <= '0;
+    end else begin
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        if (start_valid && start_ready && start_entry == COMB_ENTRY_W'(e)) begin
+          error_taken[e] <= 1'b0;
+        end else if (error_valid && error_ready && error_entry == COMB_ENTRY_W'(e)) begin
+          error_taken[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_error_once :
+  assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> !error_taken[error_entry])
+  else $error("second read error report for entry %0d", error_entry);
+
+  // every entry presents its 8n rows before its end
+  int unsigned rows_shown[COMB_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < COMB_ENTRIES; e++) begin
+      if (!rst_n || (start_valid && start_ready && start_entry == COMB_ENTRY_W'(e))) begin
+        rows_shown[e] <= 0;
+      end else if (present_row && row_owner == COMB_ENTRY_W'(e)) begin
+        rows_shown[e] <= rows_shown[e] + 1;
+      end
+    end
+  end
+
+  a_end_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |->
+                   rows_shown[end_entry] == GROUP_HEADS * int'(qtok[end_entry]))
+  else $error("entry %0d ended after %0d rows", end_entry, rows_shown[end_entry]);
+
+  // the first cycle after reset starts with nothing held and no turn open
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
+  a_reset_clear :
+  assert property (@(posedge clk) rst_n && !rst_q |-> read_held == '0 && read_long == '0 &&
+                   order_empty && !any_busy && choosing && turn_closed)
+  else $error("combiner state not cleared by reset");
+
   // rows to normalization
   a_present_free :
   assert property (@(posedge clk) disable iff (!rst_n) row_moved |-> !present_full)
@@ -315,6 +560,7 @@ bind bza_wb_comb bza_wb_comb_chk u_chk (
     .start_valid(comb.start_valid),
     .start_ready(comb.start_ready),
     .start_entry(comb.start_entry),
+    .start_qtok(comb.start_qtok),
     .start_count(comb.start_count),
     .start_scratch(comb.start_scratch),
     .stop(comb.stop),
@@ -331,8 +577,10 @@ bind bza_wb_comb bza_wb_comb_chk u_chk (
     .ar_len(ar_len),
     .beat_valid(beat_valid),
     .beat_id(beat_id),
+    .beat_last(beat_last),
     .region_busy(u_read.region_busy),
     .issue(u_read.issue),
+    .issue_entry(u_read.entry),
     .issue_port(u_read.port),
     .issue_region(u_read.region[u_read.port]),
     .free_valid(free_valid),
@@ -343,13 +591,21 @@ bind bza_wb_comb bza_wb_comb_chk u_chk (
     .order_marker(order_item.marker),
     .order_entry(order_item.entry),
     .order_mstar(order_item.mstar),
+    .order_beats_m1(order_item.beats_m1),
     .order_row_end(order_item.row_end),
     .order_space(order_space),
     .order_empty(u_buf.order_used == '0),
     .read_idle(u_read.held == '0),
     .read_held(u_read.held),
+    .read_long(u_read.held_long),
     .reading_row(u_read.state == u_read.RD_HEADER || u_read.state == u_read.RD_DATA),
     .read_entry(u_read.entry),
+    .choosing(u_read.state == u_read.RD_PICK),
+    .marking(u_read.state == u_read.RD_MARK),
+    .mark_entry(u_read.mark_entry),
+    .turn_new(u_read.turn_new),
+    .turn_pick(u_read.pick),
+    .turn_closed(32'(u_read.turn_beats) >= COMB_TURN_BEATS),
     .present_row(present_row),
     .row_owner(row_owner),
     .all_shown(all_shown),

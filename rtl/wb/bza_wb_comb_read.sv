@@ -42,6 +42,8 @@ module bza_wb_comb_read
 
   // read position of every entry taken, kept between its turns
   logic [COMB_ENTRIES-1:0] held;
+  logic [COMB_ENTRIES-1:0] held_long;
+  logic [COMB_ENTRIES-1:0] taken_before[COMB_ENTRIES];
   logic [ROW_W-1:0] held_row[COMB_ENTRIES];
   logic [ROW_W-1:0] held_last_row[COMB_ENTRIES];
   logic [STRIDE_W-1:0] held_stride[COMB_ENTRIES];
@@ -51,6 +53,7 @@ module bza_wb_comb_read
   // the row being read
   read_state_e state;
   logic [COMB_ENTRY_W-1:0] entry;
+  logic [COMB_ENTRY_W-1:0] mark_entry;
   logic [ROW_W-1:0] row;
   logic [ROW_W-1:0] last_row;
   logic [STRIDE_W-1:0] stride;
@@ -64,19 +67,46 @@ module bza_wb_comb_read
 
   assign start_ready = rst_n && !held[start_entry];
 
-  // The entry that read the last row keeps its turn until it has issued COMB_TURN_BEATS
-  // beats in it. The turn then passes to the next entry held, in entry order.
+  // Only the short entries and the oldest long entry may take a turn, so long combines
+  // are read one after another.
+  logic [COMB_ENTRIES-1:0] may_turn;
+  logic [COMB_ENTRIES-1:0] closing;
+
+  always_comb begin
+    for (int e = 0; e < COMB_ENTRIES; e++) begin
+      may_turn[e] = held[e] && !stop[e] &&
+          !(held_long[e] && (taken_before[e] & held & held_long) != '0);
+    end
+  end
+
+  assign closing = held & stop;
+
+  // a stopped entry is closed first, lowest entry first, without a turn
+  logic [COMB_ENTRY_W-1:0] close_pick;
+
+  always_comb begin
+    close_pick = '0;
+    for (int e = COMB_ENTRIES - 1; e >= 0; e--) begin
+      if (closing[e]) begin
+        close_pick = COMB_ENTRY_W'(e);
+      end
+    end
+  end
+
+  // The entry of the turn keeps it until it has issued COMB_TURN_BEATS beats in it. The
+  // turn then passes to the next entry that may take one, in entry order.
   logic turn_kept;
   logic [COMB_ENTRY_W-1:0] pick;
   logic pick_found;
+  logic turn_new;
 
-  assign turn_kept = held[entry] && turn_beats < TURN_W'(COMB_TURN_BEATS);
+  assign turn_kept = may_turn[entry] && turn_beats < TURN_W'(COMB_TURN_BEATS);
 
   always_comb begin
     pick_found = 1'b0;
     pick = entry;
     for (int step = COMB_ENTRIES; step >= 1; step--) begin
-      if (held[entry+COMB_ENTRY_W'(step)]) begin
+      if (may_turn[entry+COMB_ENTRY_W'(step)]) begin
         pick_found = 1'b1;
         pick = entry + COMB_ENTRY_W'(step);
       end
@@ -85,6 +115,8 @@ module bza_wb_comb_read
       pick = entry;
     end
   end
+
+  assign turn_new = state == RD_PICK && closing == '0 && pick_found && !turn_kept;
 
   // burst size, cut at 32 beats, the end of the row and the 4 KB boundary
   logic [ROOM_W-1:0] room;
@@ -147,8 +179,8 @@ module bza_wb_comb_read
   assign row_end = issue && state == RD_DATA && row_done;
 
   // A row is read whole once begun, and an entry other than the one being read is closed
-  // only when its turn comes, so every marker follows a complete row or a partial row of
-  // its own entry.
+  // only between rows, so every marker follows a complete row or a partial row of its own
+  // entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= RD_PICK;
@@ -156,9 +188,11 @@ module bza_wb_comb_read
     end else begin
       unique case (state)
         RD_PICK: begin
-          if (pick_found) begin
+          if (closing != '0) begin
+            state <= RD_MARK;
+          end else if (pick_found) begin
             entry <= pick;
-            state <= stop[pick] ? RD_MARK : RD_ADDR;
+            state <= RD_ADDR;
           end
         end
         RD_ADDR: begin
@@ -184,30 +218,57 @@ module bza_wb_comb_read
     end
   end
 
+  // the marker of a closed entry, or of the entry of the turn
+  always_ff @(posedge clk) begin
+    if (state == RD_PICK) begin
+      mark_entry <= close_pick;
+    end else if (state != RD_MARK) begin
+      mark_entry <= entry;
+    end
+  end
+
+  logic mark_done;
+
+  assign mark_done = state == RD_MARK && order_space;
+
+  // a count of COMB_TURN_BEATS or more means no turn is open
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      turn_beats <= TURN_W'(COMB_TURN_BEATS);
+    end else if (turn_new) begin
       turn_beats <= '0;
-    end else if (state == RD_PICK && pick_found && !turn_kept) begin
-      turn_beats <= '0;
+    end else if (mark_done && mark_entry == entry) begin
+      turn_beats <= TURN_W'(COMB_TURN_BEATS);
     end else if (issue && state == RD_DATA && turn_beats < TURN_W'(COMB_TURN_BEATS)) begin
       turn_beats <= turn_beats + TURN_W'(beats);
     end
   end
 
   // read positions, loaded at the start and stored back at the end of every row
-  logic mark_done;
+  logic start;
 
-  assign mark_done = state == RD_MARK && order_space;
+  assign start = start_valid && start_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;
+      held_long <= '0;
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        taken_before[e] <= '0;
+      end
     end else begin
       for (int e = 0; e < COMB_ENTRIES; e++) begin
-        if (start_valid && start_ready && start_entry == COMB_ENTRY_W'(e)) begin
+        if (start && start_entry == COMB_ENTRY_W'(e)) begin
           held[e] <= 1'b1;
-        end else if (mark_done && entry == COMB_ENTRY_W'(e)) begin
-          held[e] <= 1'b0;
+          held_long[e] <= comb_long(start_qtok, start_count);
+          taken_before[e] <= held;
+        end else begin
+          if (mark_done && mark_entry == COMB_ENTRY_W'(e)) begin
+            held[e] <= 1'b0;
+          end
+          if (start) begin
+            taken_before[e][start_entry] <= 1'b0;
+          end
         end
       end
     end
@@ -215,7 +276,7 @@ module bza_wb_comb_read
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < COMB_ENTRIES; e++) begin
-      if (start_valid && start_ready && start_entry == COMB_ENTRY_W'(e)) begin
+      if (start && start_entry == COMB_ENTRY_W'(e)) begin
         held_row[e] <= '0;
         held_last_row[e] <= ROW_W'(GROUP_HEADS * start_qtok - 1);
         held_stride[e] <= STRIDE_W'(start_count) * STRIDE_W'(SCRATCH_ROW_BEATS);
@@ -294,7 +355,7 @@ module bza_wb_comb_read
   always_comb begin
     order_item = '0;
     order_item.marker = state == RD_MARK;
-    order_item.entry = entry;
+    order_item.entry = state == RD_MARK ? mark_entry : entry;
     order_item.port = port;
     order_item.region = region[port];
     order_item.beats_m1 = COMB_BEAT_W'(beats - 1'b1);

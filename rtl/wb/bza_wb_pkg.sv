@@ -44,6 +44,7 @@ package bza_wb_pkg;
   localparam int unsigned RECORD_POS_W = $clog2(SCRATCH_ROW_BEATS);
   localparam int unsigned MSTAR_WORD = 2;
   localparam int unsigned COMB_TURN_BEATS = 512;
+  localparam int unsigned COMB_LONG_RECORDS = 120;
 
   // a scratch burst of the combiner, or the end of an entry's reads, in request order
   typedef struct packed {
@@ -100,6 +101,13 @@ package bza_wb_pkg;
 
   function automatic logic [PENDING_W-1:0] scratch_beats(input logic [QTOK_W-1:0] qtok);
     return PENDING_W'(GROUP_HEADS * SCRATCH_ROW_BEATS) * PENDING_W'(qtok);
+  endfunction
+
+  // a combine of more than COMB_LONG_RECORDS records, P x 8n, is long
+  function automatic logic comb_long(input logic [QTOK_W-1:0] qtok,
+                                     input logic [PART_CNT_W-1:0] count);
+    return (PART_CNT_W + QTOK_W)'(count) * (PART_CNT_W + QTOK_W)'(qtok) >
+        (PART_CNT_W + QTOK_W)'(COMB_LONG_RECORDS / GROUP_HEADS);
   endfunction
 
   function automatic logic [OWNER_W-1:0] entry_owner(input logic [COMB_ENTRY_W-1:0] entry);

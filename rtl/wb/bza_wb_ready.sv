@@ -49,26 +49,35 @@ module bza_wb_ready
     logic [BEAT_ADDR_W-1:0] out;
   } params_t;
 
-  // ready list, doubly linked over the job numbers
+  // Short and long jobs wait in two lists, doubly linked over the job numbers, so that a
+  // long job held back from the last free entry does not hold back the short jobs.
+  localparam int unsigned LISTS = 2;
+  localparam int unsigned SHORT_LIST = 0;
+  localparam int unsigned LONG_LIST = 1;
+
   logic [NUM_JOBS-1:0] ready;
+  logic [NUM_JOBS-1:0] ready_long;
   logic [JOB_W-1:0] next_job[NUM_JOBS];
   logic [JOB_W-1:0] prev_job[NUM_JOBS];
-  logic [JOB_W-1:0] head;
-  logic [JOB_W-1:0] tail;
-  logic listed;
+  logic [JOB_W-1:0] head[LISTS];
+  logic [JOB_W-1:0] tail[LISTS];
+  logic [LISTS-1:0] listed;
 
   // combine queue entries
   entry_state_e state[COMB_ENTRIES];
+  logic [COMB_ENTRIES-1:0] entry_long;
   logic [COMB_ENTRIES-1:0] stop;
   logic [COMB_ENTRIES-1:0] retired;
   logic [PENDING_W-1:0] pending[COMB_ENTRIES];
 
-  // The head of the ready list takes the lowest free entry, and a start list keeps the
+  // A head of the ready list takes the lowest free entry, and a start list keeps the
   // entries in the order in which they were filled, because entries end in any order.
   localparam int unsigned ORDER_COUNT_W = $clog2(COMB_ENTRIES + 1);
 
   logic [COMB_ENTRY_W-1:0] alloc_entry;
   logic alloc_found;
+  logic alloc_spare;
+  logic long_held;
   logic [COMB_ENTRY_W-1:0] start_order[COMB_ENTRIES];
   logic [COMB_ENTRY_W-1:0] order_wr;
   logic [COMB_ENTRY_W-1:0] order_rd;
@@ -77,11 +86,16 @@ module bza_wb_ready
 
   always_comb begin
     alloc_found = 1'b0;
+    alloc_spare = 1'b0;
     alloc_entry = '0;
+    long_held   = 1'b0;
     for (int e = COMB_ENTRIES - 1; e >= 0; e--) begin
       if (state[e] == EN_FREE) begin
+        alloc_spare = alloc_found;
         alloc_found = 1'b1;
         alloc_entry = COMB_ENTRY_W'(e);
+      end else if (entry_long[e]) begin
+        long_held = 1'b1;
       end
     end
   end
@@ -126,53 +140,81 @@ module bza_wb_ready
   assign retire_valid = entry_fire || unlink_stopped;
   assign retire_job = entry_fire ? entry_job[due_entry] : stopped_job;
 
-  // one list change per cycle: append, unlink of a stopped job, or the head to the queue
+  // One list change per cycle: append, unlink of a stopped job, or a head to the queue. A
+  // long job may not take the last free entry while another entry holds a long job, so an
+  // entry is always left for short jobs. The lists take turns when both heads may move.
+  logic push_long;
+  logic short_can;
+  logic long_can;
+  logic long_first;
   logic pop;
+  logic pop_long;
   logic unlink;
   logic [JOB_W-1:0] target;
+  logic target_list;
   logic [JOB_W-1:0] target_prev;
   logic [JOB_W-1:0] target_next;
+  logic [JOB_W-1:0] pop_job;
 
-  assign pop = listed && !push_valid && !unlink_stopped && alloc_found;
+  assign push_long = comb_long(push_qtok, push_count);
+  assign short_can = listed[SHORT_LIST] && alloc_found;
+  assign long_can = listed[LONG_LIST] && alloc_found && (alloc_spare || !long_held);
+  assign pop = (short_can || long_can) && !push_valid && !unlink_stopped;
+  assign pop_long = long_can && (!short_can || long_first);
+  assign pop_job = head[pop_long];
   assign unlink = pop || unlink_stopped;
-  assign target = unlink_stopped ? stopped_job : head;
+  assign target = unlink_stopped ? stopped_job : pop_job;
+  assign target_list = unlink_stopped ? ready_long[stopped_job] : pop_long;
   assign target_prev = prev_job[target];
   assign target_next = next_job[target];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready  <= '0;
-      head   <= '0;
-      tail   <= '0;
-      listed <= 1'b0;
+      long_first <= 1'b0;
+    end else if (pop) begin
+      long_first <= !pop_long;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready <= '0;
+      ready_long <= '0;
+      listed <= '0;
+      for (int l = 0; l < LISTS; l++) begin
+        head[l] <= '0;
+        tail[l] <= '0;
+      end
       for (int j = 0; j < NUM_JOBS; j++) begin
         next_job[j] <= '0;
         prev_job[j] <= '0;
       end
     end else if (push_valid) begin
       ready[push_job] <= 1'b1;
-      tail <= push_job;
-      listed <= 1'b1;
-      if (listed) begin
-        next_job[tail] <= push_job;
-        prev_job[push_job] <= tail;
+      ready_long[push_job] <= push_long;
+      tail[push_long] <= push_job;
+      listed[push_long] <= 1'b1;
+      if (listed[push_long]) begin
+        next_job[tail[push_long]] <= push_job;
+        prev_job[push_job] <= tail[push_long];
       end else begin
-        head <= push_job;
+        head[push_long] <= push_job;
       end
     end else if (unlink) begin
       ready[target] <= 1'b0;
-      if (target == head) begin
-        head <= target_next;
+      ready_long[target] <= 1'b0;
+      if (target == head[target_list]) begin
+        head[target_list] <= target_next;
       end else begin
         next_job[target_prev] <= target_next;
       end
-      if (target == tail) begin
-        tail <= target_prev;
+      if (target == tail[target_list]) begin
+        tail[target_list] <= target_prev;
       end else begin
         prev_job[target_next] <= target_prev;
       end
-      if (target == head && target == tail) begin
-        listed <= 1'b0;
+      if (target == head[target_list] && target == tail[target_list]) begin
+        listed[target_list] <= 1'b0;
       end
     end
   end
@@ -256,6 +298,7 @@ module bza_wb_ready
     if (!rst_n) begin
       stop <= '0;
       retired <= '0;
+      entry_long <= '0;
       for (int e = 0; e < COMB_ENTRIES; e++) begin
         state[e] <= EN_FREE;
         pending[e] <= '0;
@@ -266,7 +309,8 @@ module bza_wb_ready
         automatic logic [PENDING_W-1:0] beats = pending[e];
         if (pop && alloc_entry == COMB_ENTRY_W'(e)) begin
           state[e] <= EN_QUEUED;
-          entry_job[e] <= head;
+          entry_job[e] <= pop_job;
+          entry_long[e] <= pop_long;
           stop[e] <= 1'b0;
           retired[e] <= 1'b0;
         end else begin

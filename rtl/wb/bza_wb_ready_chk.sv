@@ -7,9 +7,13 @@ module bza_wb_ready_chk
     input logic push_valid,
     input logic [JOB_W-1:0] push_job,
     input logic [NUM_JOBS-1:0] ready,
-    input logic listed,
-    input logic [JOB_W-1:0] head,
-    input logic [JOB_W-1:0] tail,
+    input logic [NUM_JOBS-1:0] ready_long,
+    input logic [1:0] listed,
+    input logic [JOB_W-1:0] head[2],
+    input logic [JOB_W-1:0] tail[2],
+    input logic pop,
+    input logic pop_long,
+    input logic long_can,
     input logic start_valid,
     input logic start_ready,
     input logic [COMB_ENTRY_W-1:0] start_entry,
@@ -29,6 +33,7 @@ module bza_wb_ready_chk
     input logic [COMB_ENTRIES-1:0] entry_queued,
     input logic [COMB_ENTRIES-1:0] entry_running,
     input logic [COMB_ENTRIES-1:0] entry_cancelled,
+    input logic [COMB_ENTRIES-1:0] entry_long,
     input logic [COMB_ENTRY_W-1:0] start_order[COMB_ENTRIES],
     input logic [COMB_ENTRY_W-1:0] order_rd,
     input logic [$clog2(COMB_ENTRIES+1)-1:0] order_count,
@@ -47,13 +52,57 @@ module bza_wb_ready_chk
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !ready[push_job])
   else $error("ready list: job appended twice");
 
-  a_listed :
-  assert property (@(posedge clk) disable iff (!rst_n) listed == (ready != '0))
-  else $error("ready list: non-empty flag and ready bits disagree");
+  for (genvar l = 0; l < 2; l++) begin : g_list
+    logic [NUM_JOBS-1:0] members;
 
-  a_ends_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) listed |-> ready[head] && ready[tail])
-  else $error("ready list: head or tail not ready");
+    assign members = ready & (l == 1 ? ready_long : ~ready_long);
+
+    a_listed :
+    assert property (@(posedge clk) disable iff (!rst_n) listed[l] == (members != '0))
+    else $error("ready list %0d: non-empty flag and ready bits disagree", l);
+
+    a_ends_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) listed[l] |->
+                     members[head[l]] && members[tail[l]])
+    else $error("ready list %0d: head or tail not a member", l);
+  end
+
+  a_long_only_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (ready_long & ~ready) == '0)
+  else $error("ready list: long bit of a job that is not ready");
+
+  // at most three entries hold long jobs, so one is always free or short
+  int unsigned long_entries;
+
+  always_comb begin
+    long_entries = 0;
+    for (int e = 0; e < COMB_ENTRIES; e++) begin
+      if (!entry_free[e] && entry_long[e]) begin
+        long_entries++;
+      end
+    end
+  end
+
+  a_long_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) long_entries < COMB_ENTRIES)
+  else $error("every combine entry holds a long job");
+
+  // a long head that may move is passed over by at most one short job
+  logic long_passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      long_passed <= 1'b0;
+    end else if (!long_can || (pop && pop_long)) begin
+      long_passed <= 1'b0;
+    end else if (pop) begin
+      long_passed <= 1'b1;
+    end
+  end
+
+  a_lists_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && long_can && long_passed |-> pop_long)
+  else $error("ready list: long head passed over twice");
 
   // start handshake holds unless the entry is stopped
   a_start_stable :
@@ -169,9 +218,13 @@ bind bza_wb_ready bza_wb_ready_chk u_chk (
     .push_valid(push_valid),
     .push_job(push_job),
     .ready(ready),
+    .ready_long(ready_long),
     .listed(listed),
     .head(head),
     .tail(tail),
+    .pop(pop),
+    .pop_long(pop_long),
+    .long_can(long_can),
     .start_valid(comb.start_valid),
     .start_ready(comb.start_ready),
     .start_entry(comb.start_entry),
@@ -202,6 +255,7 @@ bind bza_wb_ready bza_wb_ready_chk u_chk (
       state[1] == EN_CANCELLED,
       state[0] == EN_CANCELLED
     }),
+    .entry_long(entry_long),
     .start_order(start_order),
     .order_rd(order_rd),
     .order_count(order_count),

@@ -12,7 +12,11 @@ module tb_comb;
   localparam int unsigned LONG_JOB = RATE_JOB + 1;
   localparam int unsigned LONG_PARTS = 60;
   localparam int unsigned SHORT_JOB = RATE_JOB + 2;
-  localparam int unsigned JOBS = SHORT_JOB + 1;
+  localparam int unsigned QUEUE_LONG_FIRST = SHORT_JOB + 1;
+  localparam int unsigned QUEUE_LONGS = 4;
+  localparam int unsigned QUEUE_LONG_PARTS = 120;
+  localparam int unsigned QUEUE_SHORT = QUEUE_LONG_FIRST + QUEUE_LONGS;
+  localparam int unsigned JOBS = QUEUE_SHORT + 1;
   localparam longint unsigned REGION_BASE = 64'h2_0000_0000;
   localparam longint unsigned REGION_SIZE = 64'h100_0000;
   localparam real NEG_INF = $bitstoreal(64'hFFF0_0000_0000_0000);
@@ -165,7 +169,9 @@ module tb_comb;
   endfunction
 
   // Queue side: each job takes a free entry drawn at random. The rate job starts once every
-  // earlier job has ended, and the long and short pair once the rate job has ended.
+  // earlier job has ended, and the long and short pair once the rate job has ended. Then
+  // four long jobs follow, of which at most three hold an entry at once as in the combine
+  // queue, and a short job is offered ahead of the fourth while the first is being read.
   int entry_job[COMB_ENTRIES];
   bit entry_busy[COMB_ENTRIES];
   int next_job = 0;
@@ -177,6 +183,26 @@ module tb_comb;
   longint unsigned job_started_at[JOBS];
   longint unsigned job_ended_at[JOBS];
   int stop_delay[COMB_ENTRIES];
+  int queue_short_delay;
+
+  function automatic int offered_job(input int position);
+    if (position == QUEUE_SHORT - 1) begin
+      return QUEUE_SHORT;
+    end else if (position == QUEUE_SHORT) begin
+      return QUEUE_SHORT - 1;
+    end
+    return position;
+  endfunction
+
+  function automatic int longs_held();
+    automatic int count = 0;
+    for (int e = 0; e < COMB_ENTRIES; e++) begin
+      if (entry_busy[e] && job_parts[entry_job[e]] * job_qtok[entry_job[e]] > 15) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -189,7 +215,7 @@ module tb_comb;
       end
     end else begin
       if (comb_if.start_valid && comb_if.start_ready) begin
-        job_started_at[next_job] = cycle;
+        job_started_at[offered_job(next_job)] = cycle;
         next_job++;
         comb_if.start_valid <= 1'b0;
       end
@@ -240,9 +266,18 @@ module tb_comb;
           allowed = jobs_ended == RATE_JOB;
         end else if (next_job == LONG_JOB) begin
           allowed = job_ended[RATE_JOB];
+        end else if (next_job == QUEUE_LONG_FIRST) begin
+          allowed = jobs_ended == QUEUE_LONG_FIRST;
+        end else if (next_job == QUEUE_SHORT - 1) begin
+          allowed = cycle >= job_started_at[QUEUE_LONG_FIRST] + longint'(queue_short_delay);
+        end else if (next_job == QUEUE_SHORT) begin
+          allowed = longs_held() < COMB_ENTRIES - 1;
         end
-        if (allowed && free_entries.size() != 0 && (next_job == SHORT_JOB || chance(30))) begin
-          automatic int job = next_job;
+        if (allowed && free_entries.size() != 0 &&
+            (next_job == SHORT_JOB || next_job >= QUEUE_LONG_FIRST || chance(
+                30
+            ))) begin
+          automatic int job = offered_job(next_job);
           next_entry = free_entries[$urandom_range(free_entries.size()-1)];
           entry_job[next_entry] = job;
           entry_busy[next_entry] = 1'b1;
@@ -270,11 +305,25 @@ module tb_comb;
 
   longint unsigned scratch_beats = 0;
   longint unsigned first_read = 0;
+  longint unsigned job_first_read_at[JOBS];
+  longint unsigned job_last_read_at[JOBS];
+  longint unsigned beats_before_short = 0;
+
+  // bursts of the four long jobs and the short one, by the cycle their address was offered
+  typedef struct {
+    longint unsigned offered_at;
+    int job;
+    int unsigned len;
+  } issued_t;
+
+  issued_t queue_issued[$];
   longint unsigned last_beat = 0;
   int rate_ports_whole = 0;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     burst_t bursts[$];
+    bit ar_waiting = 1'b0;
+    longint unsigned ar_offered_at = 0;
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -283,8 +332,13 @@ module tb_comb;
         bursts.delete();
       end else begin
         rd_if[p].beat_valid <= 1'b0;
+        if (rd_if[p].ar_valid && !ar_waiting) begin
+          ar_waiting = 1'b1;
+          ar_offered_at = cycle;
+        end
         if (rd_if[p].ar_valid && rd_if[p].ar_ready) begin
           automatic burst_t burst;
+          ar_waiting = 1'b0;
           burst.id = int'(rd_if[p].ar_id);
           burst.addr = rd_if[p].ar_addr;
           burst.len = int'(rd_if[p].ar_len) + 1;
@@ -301,6 +355,18 @@ module tb_comb;
           check(burst.len <= MAX_BURST_BEATS, "burst of at most 32 beats");
           if (first_read == 0) begin
             first_read = cycle;
+          end
+          for (int job = QUEUE_LONG_FIRST; job < JOBS; job++) begin
+            if (burst.addr >= job_scratch[job] && burst.addr < job_scratch[job] +
+                longint'(SCRATCH_ROW_BYTES) * longint'(job_parts[job] * 8 * job_qtok[job])) begin
+              if (job_first_read_at[job] == 0 || ar_offered_at < job_first_read_at[job]) begin
+                job_first_read_at[job] = ar_offered_at;
+              end
+              if (ar_offered_at > job_last_read_at[job]) begin
+                job_last_read_at[job] = ar_offered_at;
+              end
+              queue_issued.push_back('{offered_at: ar_offered_at, job: job, len: burst.len});
+            end
           end
           bursts.push_back(burst);
         end
@@ -398,6 +464,7 @@ module tb_comb;
     if ($test$plusargs("whole")) begin
       rate_ports_whole = 1;
     end
+    queue_short_delay = $urandom_range(8000, 2000);
     for (int job = 0; job < JOBS; job++) begin
       job_parts[job] = $urandom_range(9, 2);
       job_qtok[job] = $urandom_range(4, 1);
@@ -413,7 +480,19 @@ module tb_comb;
       end
       job_scratch[job] = REGION_BASE + longint'(job) * REGION_SIZE + 64 * $urandom_range(63);
       job_out[job] = 64'h9_0000_0000 + longint'(job) * 64'h1_0000;
+      if (job >= QUEUE_LONG_FIRST && job < QUEUE_SHORT) begin
+        job_parts[job] = QUEUE_LONG_PARTS;
+        job_qtok[job] = 4;
+        job_stop_at[job] = -1;
+      end else if (job == QUEUE_SHORT) begin
+        job_parts[job] = $urandom_range(7, 2);
+        job_qtok[job] = $urandom_range(15 / job_parts[job] > 4 ? 4 : 15 / job_parts[job], 1);
+        job_stop_at[job] = -1;
+      end
       job_error_addr[job] = 0;
+      job_first_read_at[job] = 0;
+      job_last_read_at[job] = 0;
+      job_started_at[job] = 0;
       job_rows_seen[job] = 0;
       job_ended[job] = 1'b0;
       job_error_seen[job] = 1'b0;
@@ -454,6 +533,54 @@ module tb_comb;
         LONG_PARTS, 32, job_ended_at[LONG_JOB] - job_started_at[LONG_JOB],
         job_started_at[SHORT_JOB] - job_started_at[LONG_JOB],
         job_ended_at[SHORT_JOB] - job_started_at[SHORT_JOB]);
+
+    // Long jobs read one at a time in the order taken, so the first ends in about the time
+    // it takes alone, and the short job reads after at most the rest of one turn of it.
+    foreach (queue_issued[i]) begin
+      if (queue_issued[i].job != QUEUE_SHORT &&
+          queue_issued[i].offered_at > job_started_at[QUEUE_SHORT] &&
+          queue_issued[i].offered_at < job_first_read_at[QUEUE_SHORT]) begin
+        beats_before_short += longint'(queue_issued[i].len);
+      end
+    end
+    for (int job = QUEUE_LONG_FIRST + 1; job < QUEUE_SHORT; job++) begin
+      check(job_started_at[job] > job_started_at[job-1], "long jobs taken in order");
+      check(job_ended_at[job] > job_ended_at[job-1], $sformatf(
+            "long job %0d ended after job %0d", job, job - 1));
+      check(job_first_read_at[job] > job_last_read_at[job-1], $sformatf(
+            "long job %0d read from cycle %0d, after the last read of job %0d at %0d",
+            job,
+            job_first_read_at[job],
+            job - 1,
+            job_last_read_at[job-1]
+            ));
+    end
+    check(job_started_at[QUEUE_SHORT] < job_started_at[QUEUE_SHORT-1],
+          "short job taken ahead of the fourth long job");
+    check(
+        4 * (job_ended_at[QUEUE_LONG_FIRST] - job_started_at[QUEUE_LONG_FIRST]) <
+              5 * (job_ended_at[RATE_JOB] - job_started_at[RATE_JOB]),
+        "first of four long jobs ends within 1.25 times the time of one alone");
+    check(beats_before_short <= 17 * QUEUE_LONG_PARTS + 1, $sformatf(
+          "short job read after %0d beats of the long jobs", beats_before_short));
+    check(job_first_read_at[QUEUE_SHORT] - job_started_at[QUEUE_SHORT] <= 3000, $sformatf(
+          "short job read %0d cycles after its start",
+          job_first_read_at[QUEUE_SHORT] - job_started_at[QUEUE_SHORT]
+          ));
+    check(job_ended_at[QUEUE_SHORT] < job_ended_at[QUEUE_LONG_FIRST],
+          "short job ended before the first long job");
+    $display(
+        "tb_comb: four long jobs of %0d partitions and 32 rows ended %0d, %0d, %0d and %0d cycles after the first was taken",
+        QUEUE_LONG_PARTS, job_ended_at[QUEUE_LONG_FIRST] - job_started_at[QUEUE_LONG_FIRST],
+        job_ended_at[QUEUE_LONG_FIRST+1] - job_started_at[QUEUE_LONG_FIRST],
+        job_ended_at[QUEUE_LONG_FIRST+2] - job_started_at[QUEUE_LONG_FIRST],
+        job_ended_at[QUEUE_LONG_FIRST+3] - job_started_at[QUEUE_LONG_FIRST]);
+    $display(
+        "tb_comb: short job of %0d partitions and %0d rows taken %0d cycles after the first long job, first read after %0d cycles and %0d beats of long reads, ended after %0d cycles",
+        job_parts[QUEUE_SHORT], 8 * job_qtok[QUEUE_SHORT],
+        job_started_at[QUEUE_SHORT] - job_started_at[QUEUE_LONG_FIRST],
+        job_first_read_at[QUEUE_SHORT] - job_started_at[QUEUE_SHORT], beats_before_short,
+        job_ended_at[QUEUE_SHORT] - job_started_at[QUEUE_SHORT]);
     $display("tb_comb: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_comb: FAILED");
