@@ -223,10 +223,13 @@ design before the append path was released.
        reach 1.5 beats per cycle. A window of 12 scratch bursts with the job
        queue's 4 takes every metadata response region.
      - medium
-     - Open. The combine needs a second response path and a two-beat merge, and
-       its window must leave regions for the walker, the query loader and the
-       append path while they have work. The rate is a known issue.
-     - ``combine_read_rate``, ``combine_beside_decode_short``
+     - The combiner has a read path of its own: each read port returns IDs 12 to
+       15 to it, and it reserves one of 12 buffer regions (3 per port, 384 beats)
+       before each burst and merges two beats per cycle. It takes at most 3 of a
+       port's 4 metadata bursts, and only 2 while hub reads wait for the port, so
+       the walker, the query loader and the append path keep their share.
+     - ``combine_read_rate``, ``combine_read_rate_whole``,
+       ``combine_beside_decode_short``, ``hub_slow_readers_beside_combine``
    * - DR22
      - Two jobs whose scratch areas overlap: one job's partials can land between
        another job's partial writes and its combine reads, and the write tracker
@@ -550,10 +553,14 @@ found.
        split job behind them, with later records of five sequences, waits about
        127,000 cycles longer than with one combine at a time.
      - medium
-     - Open. A fix is to give turns only to the oldest long entry and to every
-       shorter one, or to keep a long job from taking the last free entry while
-       another long entry is held.
-     - No test yet; listed in the README's known issues
+     - A combine of more than 120 records is long. Only the oldest long entry and
+       the short entries take turns, so long combines are read one at a time in
+       the order taken, and a long job may not take the last free entry while
+       another entry holds a long job. A short split job therefore takes the free
+       entry at once and reads after at most the rest of one turn of the oldest
+       long combine (2,041 beats at 120 partitions).
+     - ``combine_long_four_short``; ``make unit-comb`` (four long combines of 120
+       partitions and a short one)
    * - DR48
      - Combine turns, document gaps: when an aborted entry is closed (at its turn
        or at once), when its regions are freed against its place in the read
@@ -563,8 +570,12 @@ found.
        new state, the clearing of an entry's error flag, output bursts per row,
        and retirements of combines in any order.
      - low
-     - Open. The combine, abort, reset and ordering tests of the CI list pass on
-       the change, but these rules are not yet written into the chapter or
-       asserted one by one.
+     - Each rule is written into the microarchitecture chapter (Turns, Read engine,
+       Order and errors) and the limits seen at the ports into the specification
+       (Combining partitions). The combiner's checker asserts the end marker, the
+       close of a stopped entry, the turn length and wait, the regions freed
+       before an entry ends, 3 bursts per port for all entries together, one error
+       report per entry, 8n rows per entry and the state after reset. The ready
+       list's checker asserts the two lists and at most three long entries.
      - ``combine_abort_middle``, ``combine_reset_middle``, ``hazard_long_combine_two``,
-       ``random_mix_split``
+       ``random_mix_split``, ``make unit-comb``, ``make unit-wb``

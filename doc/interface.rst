@@ -901,10 +901,12 @@ combine is long when it reads more than 120 records (P x 8n > 120, that is more
 than 2,040 beats of records), and short otherwise. The block applies two rules to
 them:
 
-* Long combines read one at a time. A long combine issues its first scratch read
-  only after every long combine that started before it has issued its last, so
-  long combines end in the order in which they started. They start in the order
-  in which the last partitions of their jobs were computed.
+* Long combines read one at a time. A long combine queues its first scratch read
+  for a port only after every long combine that started before it has queued its
+  last, so its addresses follow theirs on the ports, apart from at most one burst
+  per port that still waits for its address handshake. Long combines therefore end
+  in the order in which they started, which is the order in which the last
+  partitions of their jobs were computed.
 * At most three long combines are started at once, so a place is always left for a
   short one.
 
@@ -918,9 +920,9 @@ takes no turn.
 A short job whose last partial write is answered while no other short job waits
 for a combine or combines starts its combine at once. Its first scratch read then
 waits at most for the rest of one turn of the oldest long combine, which is the
-only other combine allowed to read. Under the memory model with no other job
-reading, when four jobs of 120 partitions and n = 4 combine or wait and a short
-split job follows, the short job's first scratch read address is sent within 3,000
+only other combine allowed to read. Under the memory model, when four jobs of 120
+partitions and n = 4 combine or wait, a short split job follows and no other job is
+in the block, the short job's first scratch read address is sent within 3,000
 cycles of the write response of its last partial write.
 
 A combine writes the outputs of each row as one burst of four beats, or two where
