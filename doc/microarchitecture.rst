@@ -933,10 +933,10 @@ For each row the read engine first reads the header beat of the row's last recor
 which holds M*, and then the row's 17P beats in address order in bursts of up to 32
 beats, each cut at a 4 KB boundary. It keeps the read position of every entry it has
 taken (next row, row base, stride and the offset of the last record) and serves the
-entries in turns of whole rows (see Turns). Two cycles at the start of every row choose the entry and form the
-address of its M* beat. The engine runs ahead into later rows, of the same or another
-entry, while buffer space lasts. It issues at most one burst per cycle,
-to the next port in rotation that has a free combiner ID, skipping ports that have
+entries in turns of whole rows (see Turns). Two cycles at the start of every row
+choose the entry and form the address of its M* beat. The engine runs ahead into
+later rows, of the same or another entry, while buffer space lasts. It issues at
+most one burst per cycle, to the next port in rotation that has a free combiner ID, skipping ports that have
 none, so one slow port does not stop the issue. In the cycle of the issue the
 burst's ID and region are reserved and its address enters the port's combiner
 address register, and an address in that register is always sent. The combiner uses
@@ -1080,11 +1080,11 @@ complete one after another. Three take entries and the fourth stays at the head 
 the long list, because the last free entry is kept from it. A short split job
 appended after them goes into the free entry within a few cycles, and issues its
 first read after at most 2,041 beats of the oldest long job. The oldest long job
-ends after 32 rows, near 43,500 cycles as if it were alone, and its entry then
-takes the fourth.
+ends after its 32 rows in about the time it takes alone, and its entry then takes
+the fourth.
 
-Reset clears the held, long and age bits, the turn count and the long bits and
-lists of the ready list, and the engine starts by choosing.
+Reset clears the held, long and age bits and the long bits and lists of the ready
+list, and closes the turn, so the engine starts by choosing.
 
 Read budget
 ~~~~~~~~~~~
@@ -1159,12 +1159,12 @@ per entry, set when the error is raised and cleared when the entry is taken agai
 so a later failing burst of the same combine raises nothing, and the next job in the
 entry starts with its flag clear.
 
-Every row that the combiner presents is divided and written as one output burst of
-four beats, two where the row crosses a 4 KB boundary, and the log-sum-exp words of
-an entry go out as ceil(n / 2) bursts of one beat. An entry's pending beats are set
-to the 32n + ceil(n / 2) beats of these bursts at its start, and the entry retires
-when they have all been answered or dropped, whatever the state of the other
-entries.
+Every row that the combiner presents is divided and goes to the writer as one
+output burst of four beats, two where the row crosses a 4 KB boundary, and the
+log-sum-exp words of an entry go out as ceil(n / 2) bursts of one beat. An entry's
+pending beats are set to the 32n + ceil(n / 2) beats of these bursts at its start,
+and the entry retires when they have all been answered or dropped, whatever the
+state of the other entries.
 
 Nothing on the drain path waits for a read. The drain path shares only
 normalization with the combine, the combiner offers rows from its own registers,
@@ -1193,8 +1193,7 @@ drain for a read cannot close.
        it, in the next cycle while its row is being read and otherwise at the next
        row boundary. It discards the beats of its reads in flight in request order,
        presents the remaining rows at once, and ends the entry once its last region
-       is free. The
-       other entries go on being read and merged.
+       is free. The other entries go on being read and merged.
    * - presenting, writing
      - Output and log-sum-exp bursts of the entry are dropped at issue while its
        job is stopped, and bursts whose address has left complete. The entry
