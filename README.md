@@ -54,7 +54,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 - Append path: block-table and source reads, page scales of opened pages
   (amax/448, floored to 2^-126), tail-page scale reads that wait for an older job's
   scale write, exact E4M3 quantization with saturation counts, K, V and scale
-  writes, and a bypass buffer of four slots. A slot is freed once the token merge
+  writes, and a bypass buffer of six slots. A slot is freed once the token merge
   has taken the K of the job's last appended token and the job's reads and writes
   are answered. A 16-entry pending-write tracker of address ranges holds younger
   jobs' reads of lines that are still being written.
@@ -88,8 +88,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 | decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.849 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
 | decode batch, n = 4, ROWS=32 build | 0.754 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
 | decode batch, n = 4, whole-burst returns, ROWS=32 build | 0.805 tokens per cycle, measured on an earlier RTL, not retaken | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.732 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
-| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.748 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.723 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
+| 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.760 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.590 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.611 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle, measured on an earlier RTL, not retaken | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
@@ -131,14 +131,14 @@ path with negative slack. Only setup is checked before placement.
 | score row `bza_score_row` | 177,226 | 21,046 | 0 | +1.34 ns | `make synth-score_row` |
 | PV array `bza_pv`, 32 rows, rows boxed | 84,704 + 32 rows = 22,306,560 | 2,443,129 | 0 | +1.51 ns | `make synth-pv` |
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
-| query loader `bza_qload`, 32 rows, on an earlier RTL, not retaken | 11,974 | 5,918 | 16 | +1.66 ns | `make synth-qload` |
+| query loader `bza_qload`, 32 rows | 11,893 | 5,908 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
 | write-back `bza_wb`, 32 rows, on an earlier RTL without the converter's flush of values below 2^-1022, not retaken | 941,218 | 135,339 | 67 | +0.99 ns | `make synth-wb` |
-| fetch `bza_fetch` | 160,897 | 57,411 | 128 | +0.74 ns | `make synth-fetch` |
+| fetch `bza_fetch` | 161,536 | 57,467 | 128 | +0.81 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
 | walker `bza_walker` | 88,707 | 14,227 | 8 | +1.16 ns | `make synth-walk` |
-| append path `bza_append` | 390,986 | 50,772 | 8 | +0.73 ns | `make synth-append` |
+| append path `bza_append` | 556,246 | 71,909 | 16 | +0.70 ns | `make synth-append` |
 | write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed, on an earlier RTL, not retaken | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat, on an earlier RTL, not retaken | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
@@ -285,17 +285,6 @@ The failing tests below are also listed, each with its reason, in
   are not decided. ROWS=32 seed 16 takes longer than the one-hour limit of
   `make soak` on a loaded machine, which then reports it killed and undecided (Test
   plan, Soak runs).
-- With four long combines in the queue the turns advance them together, so the
-  first of them ends near 170,000 cycles instead of 43,500 and no entry is free
-  meanwhile for a short split job, and no test covers that case yet (Design review,
-  DR47). The rules of DR48 (abort at a turn boundary, one end marker per entry,
-  limits for several combines together) are not yet written into the
-  Microarchitecture chapter.
-- Two findings on the metadata hub's response regions are open. There is no proof
-  that a requester's read always gets a region when two requesters hold their
-  answers (DR43), and no per-port guarantee of a metadata burst for the other
-  readers while a port's regions are held (DR44). The tests written for them pass
-  (Design review).
 - A tail scale-pair read of the append path (requester 5 of the metadata hub) that
   the write tracker holds is issued even after an older failed append of the
   sequence has marked its job, because the hub exempts that requester from every
@@ -331,10 +320,9 @@ The failing tests below are also listed, each with its reason, in
 - Only `hazard_marked_append_write_withdrawn` withdraws an append write address, and
   that it was withdrawn at the arbiter is inferred from the port timing (Test plan,
   Long combines, append overlap and hazards).
-- The bypass buffer (four slots of four tokens) is 32 kbit of flops rather than a
-  RAM macro, because the token merge looks it up combinationally (Append path,
-  Bypass buffer). The Murphi model of the append ordering and the Append ordering
-  model chapter still hold a bypass slot until the job's completion.
+- The bypass buffer (six slots of four tokens) is 48 kbit of flops, about 390,000
+  cells, rather than a RAM macro, because the token merge looks it up
+  combinationally (Append path, Bypass buffer).
 - `bza_softmax` built on its own does not elaborate below 32 rows, because its
   interface ports keep the width of 32 rows, and `bza_wb`, `bza_wb_conv` and
   `bza_qload` do not elaborate at one row. Reduced builds take `bza_softmax_rows` as
