@@ -52,13 +52,19 @@ Job flow
        ``WID_APPEND``: a K or V burst of two beats per token, or the scale pair as
        one beat with 8 strobed bytes.
 
-A tail scale read is not sent while another slot holds the same pair reserved
-(the page was opened by an older append that has not had its write response).
-The tracker would park the read in the hub anyway, but a parked read leaves as
-soon as the pair is released, and a failed append releases its pair only after the
-younger jobs of its sequence are marked. Waiting in the append path instead means
-that a marked job never reads the pair. Every tracker entry belongs to a slot of
-the append path, so this check sees every reservation that could hold the read.
+A tail scale read waits in the append path, and is not sent to the hub, while
+another slot holds the same pair reserved (the page was opened by an older append
+that has not had its write response). Each slot keeps a flag for its opened pair
+(``pair_held``), set in the cycle after the reservation handshake and cleared in the
+cycle after the free at the pair's OKAY response, the release or the take of the
+slot, so the flag follows the tracker's entry cycle for cycle. A failed append
+releases its pair only after the younger jobs of its sequence are marked, and a
+slot presents no new request from the cycle in which its ``job_dep`` bit is set, so
+a marked job never reads the pair. A read that has been sent finds the tracker
+clear, unless a younger slot reserves the same pair afterwards, and waits in the hub
+only for a port or for room in its order queue. The hub drops the held requester-5
+read of a marked job wherever it waits (:doc:`microarchitecture`, kills and reset of
+the metadata reads).
 
 Source beats are written into a 192 x 512-bit source buffer (``bza_ram_1r1w``,
 ``SRC_RAM_DEPTH``) at slot x 32 + beat as they arrive. Two pipeline stages behind the buffer write,

@@ -516,7 +516,8 @@ found.
        read, given that every hub burst ends within 1,024 cycles of its issue.
      - ``hub_reservation_wait_full_table``; the holding cap and slow readers
        scenarios of ``tb_fetch`` (``make unit-fetch``); the assertions
-       ``a_takes_answers``, ``a_hold_cap`` and ``a_taker_progress``
+       ``a_takes_answers``, ``a_hold_cap`` and ``a_taker_progress``, and
+       ``a_rsp_wait`` in ``bza_qload_chk``
    * - DR44
      - A port whose 8 regions all hold unread answers takes no hub burst, and the
        combiner may then use 3 of its 4 metadata bursts. The rule of
@@ -545,9 +546,9 @@ found.
        aborted after its reservation keeps them, and how the failing piece's
        address is found for a read cut at 4 KB.
      - ``hub_scale_pair_errors_reused``, ``hub_abort_query_error_next_sequence``,
-       ``hub_split_4k_error_address``; the meta kill and meta mark scenarios of
-       ``tb_fetch`` (``make unit-fetch``); the assertions ``a_kill_issue`` and
-       ``a_mark_issue``
+       ``hub_split_4k_error_address``, ``hazard_marked_tail_scale_read``; the meta
+       kill and meta mark scenarios of ``tb_fetch`` (``make unit-fetch``); the
+       assertions ``a_kill_issue`` and ``a_mark_issue``
    * - DR46
      - Hub figures: the n = 4 runs and the whole-burst decode batch were first
        reported from before the change, and the bound of four append slots was
@@ -588,3 +589,76 @@ found.
        asserted one by one.
      - ``combine_abort_middle``, ``combine_reset_middle``, ``hazard_long_combine_two``,
        ``random_mix_split``
+   * - DR49
+     - Older job X opens page Q and younger job Y appends into Q. X's scale-pair
+       write returns OKAY and frees its range, then Y's tail scale-pair read and
+       its KV reads of X's answered K lines issue. X's V write returns SLVERR, X
+       fails and Y is marked. Y has read ranges that X reserved, against the
+       rule of :doc:`interface` that a marked job never does.
+     - low
+     - The rule now reads that a marked job may have read ranges of the failed
+       append, but never one before that range's write had returned OKAY. This
+       is what the tracker gives, because a range is freed at its OKAY response
+       and a range whose write failed is held until the release, which comes
+       after the mark. Y's outputs are undefined, so no data is corrupted.
+     - ``append_write_slverr_dependent``, ``hazard_marked_tail_scale_read``;
+       ``a_read_hold`` in ``bza_tracker_chk``
+   * - DR50
+     - The hub chapter and :doc:`interface` said that a tail scale-pair read
+       waits on the tracker in the hub, while :doc:`append` said that it is
+       never sent while another slot holds the pair, under which the hub's drop
+       of a tracker-held requester-5 read could not be reached. The
+       specification also said that an aborted job still issues its source
+       read, which a job aborted before its reservation never does.
+     - low
+     - The read waits in the append path on the slot's ``pair_held`` flags,
+       which follow the tracker's entries cycle for cycle. :doc:`append` names
+       the mechanism and the hub chapter refers to it: the hub holds a sent read
+       for a port or an order queue entry, and on the tracker only when a
+       younger append reserves the same pair afterwards (a software error). The
+       drop of a marked job's requester-5 read applies wherever it waits. The
+       specification limits the sentence to jobs aborted after their
+       reservation.
+     - ``ahead_tail_scale_written``, ``hazard_marked_tail_scale_read``,
+       ``append_abort_before_reservation_dependent``,
+       ``append_abort_after_reservation_dependent``; ``a_mark_issue``
+   * - DR51
+     - The round robin of a port's response buffer did not say which requesters
+       it considers. If the query loader, with its head on port 0 done and its
+       response queue full, were selected and not served, the pointer would not
+       move, port 0 would serve no walker beat and its regions would never free,
+       which would break the bound of 10,256 cycles.
+     - low
+     - The hub already considers only requesters whose head piece is done and
+       whose response queue has room, and a port serves one of them in every
+       cycle in which there is one. The chapter states the rule and the bound of
+       six cycles for a requester that stays a candidate.
+     - ``a_buffer_serves``, ``a_read_candidate`` and ``a_read_turn`` in
+       ``bza_meta_hub_chk``; the slow readers scenario of ``tb_fetch``
+       (``make unit-fetch``), ``hub_slow_readers_beside_combine``
+   * - DR52
+     - The timing of ``job_kill`` and ``job_dep`` was not stated. Had
+       ``job_kill`` risen first, the hub would for one cycle see a marked job
+       as killed only and could issue its held source read. The status of a job
+       that an abort and a mark reach in one cycle was not given.
+     - low
+     - The job queue sets both bits of a job that the mark finds unkilled in
+       the same cycle, ``DEP_MARK_LATENCY`` cycles after ``append_failed``. A
+       job killed earlier gets ``job_dep`` alone at the mark. The specification
+       gives the first status to reach the job, ABORTED when the abort and the
+       mark take effect in the same cycle, and a unit's error report in that
+       cycle before both. The testbench accepts ABORTED or DEPENDENCY for a job
+       aborted while an older append of its sequence fails, because the
+       reference model does not model aborts.
+     - ``a_mark_bits`` and ``a_dep_from_mark`` in ``bza_job_table_chk``;
+       ``append_abort_races_reservation``, ``ahead_abort_sweep``
+   * - DR53
+     - :doc:`interface` said that only the table entries of positions 0 to
+       L - n - 1 can fail a job, but the append reads the entries of positions
+       L - n to L - 1 and fails the job with TABLE_FAULT on a bad one.
+     - low
+     - The specification lists the append's own entry and tail scale-pair
+       reads with those of attention, and states that a bad entry of an
+       appended position fails the job with TABLE_FAULT.
+     - the case "table fault on an appended block" of ``test_append_failures``
+       on the reference model (``make model-test``)

@@ -598,13 +598,16 @@ The block table of a sequence is an array of 32-bit entries at ``table_ptr``, on
 per 16-token logical block: entry b covers positions 16b to 16b + 15. An entry e
 names the K page of KV head 0, and KV head h uses page e + 2h for K and page
 e + 2h + 1 for V. An entry is valid when bit 31 is clear, e is even and
-e + 2H - 1 is below ``POOL_PAGES`` (H is ``KV_HEADS``). A job reads block-table
-lines and scale pairs only for its positions 0 to L - n - 1 (0 to L - 1 without
-``append``), and only the entries of those positions can fail it. Reads issued
-before a job fails or is aborted stand, so such a job may have read lines and
-pairs of blocks that it never fetches. A block-table line (16 entries,
-64 bytes) read for one job is never used for another job, so a table that software
-writes before the doorbell is always seen.
+e + 2H - 1 is below ``POOL_PAGES`` (H is ``KV_HEADS``). For attention, a job reads
+block-table lines and scale pairs only for its positions 0 to L - n - 1 (0 to L - 1
+without ``append``). Its append reads the entries of positions L - n to L - 1 and
+the scale pair of the first page that it appends into when it does not open that
+page (see Appends). Only the entries and pairs that a job reads can fail it, and a
+bad entry of an appended position fails the job with TABLE_FAULT as any other bad
+entry does. Reads issued before a job fails or is aborted stand, so such a job may
+have read lines and pairs of blocks that it never fetches. A block-table line (16
+entries, 64 bytes) read for one job is never used for another job, so a table that
+software writes before the doorbell is always seen.
 
 The scale table holds one FP32 dequantization scale per page at
 ``SCALE_BASE + 4 p``. The K and V scales of a block form the aligned 8-byte pair
@@ -717,13 +720,22 @@ is marked failed, before any tracker reservation of the failed append is release
 A marked job issues no further read, drops its held reads and unsent writes, its
 own append fails, and it ends with DEPENDENCY. This includes the reads of its
 append (block-table entries, source tokens, and a tail scale-pair read that waits
-for an older job's scale write), which a job that is aborted or fails otherwise
-still issues. Reads
-that it issued before the mark stand, so a marked job may have read KV data, but
-never a range that the failed append reserved. While the flag is set, every job of the sequence that is
-younger than the failed append, including jobs that are still waiting, ends with
-DEPENDENCY without reading KV data. Older jobs of the sequence are not affected.
-``SEQ_CLEAR`` clears the flag.
+for an older job's scale write). A job that is aborted or fails otherwise after
+its append has reserved its tracker entries still issues its source and tail
+scale-pair reads, but a job that fails before the reservation issues neither,
+because both follow the reservation. Reads that a marked job issued before the mark stand,
+so it may have read KV data and ranges that the failed append reserved, but never
+such a range before that range's write had returned OKAY. While the flag is set,
+every job of the sequence that is younger than the failed append, including jobs
+that are still waiting, ends with DEPENDENCY without reading KV data. Older jobs of
+the sequence are not affected. ``SEQ_CLEAR`` clears the flag.
+
+A job that is aborted and also marked ends with the status that reached it first.
+The mark follows the failure of the older append by a fixed internal delay, so the
+order of an abort and a mark is free as seen at the ports, and such a job ends with
+ABORTED or DEPENDENCY. When both take effect in the same cycle, the job ends with
+ABORTED. An error that a unit reports for the job in that cycle takes precedence
+over both.
 
 An abort, a read error of the job or a fault of its walker fails the job's append
 only if the append has not yet reserved its tracker entries. After reservation the

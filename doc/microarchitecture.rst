@@ -263,11 +263,11 @@ A narrow response carries the 8 bytes in their byte lanes of the 64-byte beat.
 The job queue and the query loader are the holding readers. The job queue stops
 taking answers while the scheduler takes no job, which has no bound. The query
 loader requests Q rows only into a free staging set, so it holds an answer for at
-most one cycle per partition, but the hub counts it with the job queue all the same,
-so that the guarantee below does not rest on the loader's staging. The walker and
-the append path never hold: ``rsp_ready`` is tied high, so every beat is taken in
-the cycle in which it is offered. The hub relies on this rule and its checker
-asserts it.
+most one cycle per partition (``a_rsp_wait`` in ``bza_qload_chk``), but the hub counts it
+with the job queue all the same, so that the guarantee below does not rest on the
+loader's staging. The walker and the append path never hold: ``rsp_ready`` is tied
+high, so every beat is taken in the cycle in which it is offered. The hub relies on
+this rule and its checker asserts it.
 
 The partition combiner reads scratch partials on an address path of its own to
 every read port (see Partition combine), not through the hub.
@@ -355,7 +355,8 @@ requesters is issued within 7T + 16 x 32 x 6 + 16 = 10,256 cycles:
 * within T + 3,072 cycles every region that the four requesters held has been read
   and freed, because each has at most 16 pieces of at most 32 beats in its order
   queue, all of them return within T, and the port's buffer serves it at least one
-  beat in six cycles;
+  beat in six cycles (its response queue always has room, and a holding reader
+  without room is skipped, see Answers);
 * from then on every port keeps a free region that the holding readers cannot take,
   so the waiting request is eligible in every cycle in which some port has a free
   slot and room in its address queue, which happens within T of the previous issue;
@@ -368,15 +369,20 @@ thousands of cycles) does not fail it.
 Answers
 ~~~~~~~
 
-Each requester reads its answers in its own request order. The head of its order
-queue is read only once its region's done flag is set, so a piece is passed on
-after all its beats have arrived. The buffer of a port gives one beat per cycle to
-one of the requesters whose head is on that port, in round robin order, starting
-after the requester served last. A beat is read only while the requester's
-two-entry response queue has room for it after the cycle's pop, counting the beat
-still being read, and it enters the response queue in the next cycle. The region is
+Each requester reads its answers in its own request order, one piece at a time
+from the head of its order queue. In a cycle, a requester is a candidate of the
+port that holds its head piece when the piece's region has its done flag set and
+the requester's two-entry response queue has room for one more beat after the
+cycle's pop, counting the beat still being read. The buffer of a port reads one
+beat per cycle, for the first candidate in round robin order, starting after the
+requester that the port served last. A requester that is not a candidate is
+skipped and does not move the pointer, so a port reads a beat in every cycle in
+which it has a candidate, and a requester that stays a candidate is served within
+six cycles. The beat enters the response queue in the next cycle. The region is
 freed, and the order queue popped, in the cycle in which the piece's last beat is
-read.
+read. The checker asserts that only candidates are served, that a port with a
+candidate serves one (``a_buffer_serves``) and the bound of six cycles
+(``a_read_turn``).
 
 For requesters 1 to 5, ``rsp_err`` is the region's error flag, so it is set on
 every beat of a piece of which any beat returned SLVERR or DECERR. The descriptor
@@ -412,13 +418,25 @@ Requesters 0, 4 and 5 have their held requests issued for a job that is killed b
 not marked, because the descriptor of a killed job still ends that job and an
 append that is aborted or fails otherwise after its reservation still writes.
 Requesters 4 and 5 drop the held requests of a job whose ``job_dep`` bit is set, in
-the same way as a kill drops those of requesters 1 to 3. A marked job's append
-fails with the mark (see Append path and write tracker), and a tail scale-pair read
-that the tracker holds may wait on the very pair that the failed append reserved,
-so it must never leave once that reservation is released. The job queue sets
-``job_dep`` within ``DEP_MARK_LATENCY`` cycles of the ``append_failed`` pulse, before
-the release, so the held read is answered with an error beat, which the failed append
-ignores apart from counting its read as answered. Requester 0 never drops.
+the same way as a kill drops those of requesters 1 to 3, because a marked job's
+append fails with the mark (see Append path and write tracker) and a marked job
+issues no further read. The append path sends a tail scale-pair read only while no
+other slot holds that pair reserved (:doc:`append`, job flow), so a sent read
+normally waits in the holding slot only for a port or for room in its order queue.
+The tracker holds it in the hub only in a case that the specification makes a
+software error: a younger append of the sequence that opens the same page again
+and reserves the pair after the read was sent. The drop covers the read wherever it
+waits. Requester 0 never drops.
+
+The job queue raises ``job_kill`` and ``job_dep`` of a marked job in the same
+cycle, ``DEP_MARK_LATENCY`` cycles after the ``append_failed`` pulse and before
+the failed append releases its ranges, so the hub never sees a marked job as
+killed alone. A job that an abort or a fault killed earlier gets ``job_dep`` by
+itself at the mark, and until then its held append reads are issued as those of
+any job killed after its reservation. ``a_mark_bits`` and ``a_dep_from_mark`` in
+``bza_job_table_chk`` assert the timing. A dropped append read is answered with
+error beats, which the marked job's failed append ignores apart from counting the
+read as answered.
 
 Reset clears every holding slot, burst slot, region, order queue, response queue
 and count, and the round robin and port pointers. The memory system is reset with

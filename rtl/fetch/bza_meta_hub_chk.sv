@@ -52,7 +52,14 @@ module bza_meta_hub_chk
     input logic [NUM_PORTS-1:0] arq_pop,
     input logic [NUM_PORTS-1:0] meta_taken,
     input logic [NUM_PORTS-1:0] pick_comb,
-    input logic [$clog2(META_SLOTS+1)-1:0] meta_count_q[NUM_PORTS]
+    input logic [$clog2(META_SLOTS+1)-1:0] meta_count_q[NUM_PORTS],
+    input logic [NUM_META_REQ-1:0] order_empty,
+    input meta_order_t order_head[NUM_META_REQ],
+    input logic [NUM_META_REQ-1:0] rsp_empty,
+    input logic [NUM_META_REQ-1:0] rsp_full,
+    input logic [NUM_META_REQ-1:0] inflight_q,
+    input logic [NUM_PORTS-1:0] grant_any,
+    input logic [META_REQ_W-1:0] grant_req[NUM_PORTS]
 );
 
   for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_req
@@ -329,6 +336,64 @@ module bza_meta_hub_chk
     else $error("metadata requester %0d passed over %0d times", r, passed_q);
   end
 
+  // Read-out candidates: the head piece has all its beats and the response queue has room
+  // after this cycle's pop, counting the beat still being read. A port never idles while
+  // one of its candidates waits, and a candidate that stays one is passed at most five times.
+  logic [NUM_META_REQ-1:0] candidate;
+  logic [NUM_META_REQ-1:0] served;
+
+  for (genvar r = 0; r < NUM_META_REQ; r++) begin : g_read_out
+    int unsigned queued;
+    int unsigned leaving;
+    logic [PASSED_W-1:0] skipped_q;
+
+    assign queued = (rsp_full[r] ? 2 : (rsp_empty[r] ? 0 : 1)) + (inflight_q[r] ? 1 : 0);
+    assign leaving = (rsp_valid[r] && rsp_ready[r]) ? 1 : 0;
+    assign candidate[r] = !order_empty[r]
+        && region_done_q[order_head[r].port][order_head[r].region]
+        && queued < RSP_QUEUE_DEPTH + leaving;
+
+    always_comb begin
+      served[r] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (grant_any[p] && grant_req[p] == META_REQ_W'(r)) begin
+          served[r] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !candidate[r] || served[r]) begin
+        skipped_q <= '0;
+      end else begin
+        skipped_q <= skipped_q + 1'b1;
+      end
+    end
+
+    a_read_candidate :
+    assert property (@(posedge clk) disable iff (!rst_n) served[r] |-> candidate[r])
+    else $error("metadata requester %0d read without a finished head or room", r);
+
+    a_read_turn :
+    assert property (@(posedge clk) disable iff (!rst_n) skipped_q < PASSED_W'(NUM_META_REQ))
+    else $error("metadata requester %0d waited %0d cycles for its buffer", r, skipped_q);
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_serve
+    logic [NUM_META_REQ-1:0] waiting_here;
+
+    always_comb begin
+      for (int r = 0; r < NUM_META_REQ; r++) begin
+        waiting_here[r] = candidate[r] && order_head[r].port == PORT_W'(p);
+      end
+    end
+
+    a_buffer_serves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting_here != '0 |-> grant_any[p] && order_head[grant_req[p]].port == PORT_W'(p))
+    else $error("port %0d buffer idle while a requester waits", p);
+  end
+
   // An ID and a region are taken at issue. Every beat lands in the region of its ID within
   // the burst's length, so the R channel never waits for the hub.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -538,5 +603,12 @@ bind bza_meta_hub bza_meta_hub_chk u_chk (
     .arq_pop(arq_pop),
     .meta_taken(meta_taken),
     .pick_comb(pick_comb),
-    .meta_count_q(meta_count_q)
+    .meta_count_q(meta_count_q),
+    .order_empty(order_empty),
+    .order_head(order_head),
+    .rsp_empty(rsp_empty),
+    .rsp_full(rsp_full),
+    .inflight_q(inflight_q),
+    .grant_any(grant_any),
+    .grant_req(grant_req)
 );

@@ -13,6 +13,7 @@ module bza_job_table_chk
     input logic [NUM_JOBS-1:0] waiting,
     input logic [NUM_JOBS-1:0] dep,
     input logic [NUM_JOBS-1:0] tail_hit,
+    input logic [NUM_JOBS-1:0] dep_hit,
 
     input logic             alloc_valid,
     input logic [JOB_W-1:0] alloc_job,
@@ -70,6 +71,26 @@ module bza_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(accept_valid && finish_valid));
   a_dep_killed :
   assert property (@(posedge clk) disable iff (!rst_n) (dep & ~kill) == '0);
+  // A mark sets job_kill and job_dep of its jobs in one cycle, so no unit sees a marked job
+  // as killed alone. A job killed earlier gets job_dep by itself.
+  logic [NUM_JOBS-1:0] mark_q;
+  logic [NUM_JOBS-1:0] freeing;
+
+  assign freeing = free_valid ? NUM_JOBS'(1) << free_job : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= dep_hit & ~freeing;
+    end
+  end
+
+  a_mark_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) (mark_q & ~(kill & dep)) == '0);
+  a_dep_from_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) (dep & ~$past(dep) & ~mark_q) == '0);
+
   // at most one open tail per sequence, so the link names one job
   a_one_tail :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tail_hit));
@@ -91,6 +112,7 @@ bind bza_job_table bza_job_table_chk u_job_table_chk (
     .waiting(waiting),
     .dep(dep),
     .tail_hit(tail_hit),
+    .dep_hit(dep_hit),
     .alloc_valid(alloc_valid),
     .alloc_job(alloc_job),
     .dispatch_valid(dispatch_valid),

@@ -12,6 +12,8 @@ module bza_qload_chk
     input logic req_ready,
     input logic [ADDR_W-1:0] req_addr,
     input logic [4:0] req_beats_m1,
+    input logic rsp_valid,
+    input logic rsp_ready,
     input logic err_valid,
     input logic err_ready,
     input status_e err_status,
@@ -51,6 +53,12 @@ module bza_qload_chk
       err_job
   ));
 
+  // The hub counts this reader with the job queue, but it leaves an offered beat for one
+  // cycle only, as a staging set closes. A report held on the error port stops it longer,
+  // which the job queue never does, because it takes every report as it comes.
+  a_rsp_wait :
+  assert property (rsp_valid && !rsp_ready |=> !rsp_valid || rsp_ready || (err_valid && !err_ready));
+
   // bursts of at most BURST_BEATS aligned beats inside one 4 KB page
   assert property (req_valid |-> 32'(req_beats_m1) < BURST_BEATS && req_addr[5:0] == '0 &&
                    (7'(req_addr[11:6]) + 7'(req_beats_m1)) < 7'd64);
@@ -85,6 +93,8 @@ bind bza_qload bza_qload_chk #(
     .req_ready     (query_rd.req_ready),
     .req_addr      (query_rd.req_addr),
     .req_beats_m1  (query_rd.req_beats_m1),
+    .rsp_valid     (query_rd.rsp_valid),
+    .rsp_ready     (query_rd.rsp_ready),
     .err_valid     (err.valid),
     .err_ready     (err.ready),
     .err_status    (err.status),
