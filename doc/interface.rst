@@ -720,7 +720,10 @@ is marked failed, before any tracker reservation of the failed append is release
 A marked job issues no further read, drops its held reads and unsent writes, its
 own append fails, and it ends with DEPENDENCY. This includes the reads of its
 append (block-table entries, source tokens, and a tail scale-pair read that waits
-for an older job's scale write). A job that is aborted or fails otherwise after
+for an older job's scale write). The mark takes effect at most 16 cycles after the
+handshake of the read beat or write response that fails the append. A read of a
+marked job whose ``arvalid`` rises within those 16 cycles was issued before the
+mark, and no read of a marked job rises later. A job that is aborted or fails otherwise after
 its append has reserved its tracker entries still issues its source and tail
 scale-pair reads, but a job that fails before the reservation issues neither,
 because both follow the reservation. Reads that a marked job issued before the mark stand,
