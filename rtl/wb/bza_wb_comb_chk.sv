@@ -431,6 +431,78 @@ module bza_wb_comb_chk
     else $error("entry %0d passed over for %0d turns", e, passed);
   end
 
+  // Turns go in order of waiting. Once an entry may take a turn, every other entry takes
+  // at most one turn before the entry's own, and an entry that becomes allowed waits for
+  // a turn of every entry allowed before it, apart from the entry of the turn in progress.
+  logic [COMB_ENTRIES-1:0] may_turn_q;
+  logic turn_live;
+  logic [COMB_ENTRY_W-1:0] live_entry;
+  logic [COMB_ENTRIES-1:0] turned_since[COMB_ENTRIES];
+  logic [COMB_ENTRIES-1:0] owed[COMB_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      may_turn_q <= '0;
+      turn_live  <= 1'b0;
+    end else begin
+      may_turn_q <= may_turn;
+      if (turn_new) begin
+        turn_live <= 1'b1;
+      end else if (order_push && order_marker && order_entry == live_entry) begin
+        turn_live <= 1'b0;
+      end
+    end
+    if (turn_new) begin
+      live_entry <= turn_pick;
+    end
+  end
+
+  for (genvar e = 0; e < COMB_ENTRIES; e++) begin : g_order
+    for (genvar d = 0; d < COMB_ENTRIES; d++) begin : g_other
+      if (d != e) begin : g_pair
+        always_ff @(posedge clk) begin
+          if (!rst_n || !may_turn[e] || (turn_new && turn_pick == COMB_ENTRY_W'(e))) begin
+            turned_since[e][d] <= 1'b0;
+          end else if (turn_new && turn_pick == COMB_ENTRY_W'(d)) begin
+            turned_since[e][d] <= 1'b1;
+          end
+        end
+
+        // set from the cycle in which entry e becomes allowed, when a turn may already start
+        logic owed_now;
+
+        assign owed_now = owed[e][d] || (may_turn[e] && !may_turn_q[e] && may_turn_q[d] &&
+                                         may_turn[d] &&
+                                         !(turn_live && live_entry == COMB_ENTRY_W'(d)));
+
+        always_ff @(posedge clk) begin
+          if (!rst_n || !may_turn[e] || !may_turn[d] ||
+              (turn_new && turn_pick == COMB_ENTRY_W'(d))) begin
+            owed[e][d] <= 1'b0;
+          end else if (owed_now) begin
+            owed[e][d] <= 1'b1;
+          end
+        end
+
+        a_turn_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         turn_new && turn_pick == COMB_ENTRY_W'(d) && may_turn[e] |->
+                         !turned_since[e][d])
+        else $error("entry %0d took a second turn while entry %0d waited", d, e);
+
+        a_turn_joined :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         turn_new && turn_pick == COMB_ENTRY_W'(e) |-> !owed_now)
+        else $error("entry %0d took a turn ahead of entry %0d, allowed before it", e, d);
+      end else begin : g_self
+        always_ff @(posedge clk) begin
+          turned_since[e][d] <= 1'b0;
+          owed[e][d] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // an entry ends only once every region of its reads has been freed
   logic [COMB_ENTRY_W-1:0] region_entry[NUM_PORTS][COMB_PORT_BURSTS];
   logic [COMB_ENTRIES-1:0] region_held;

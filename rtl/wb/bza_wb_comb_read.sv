@@ -65,17 +65,21 @@ module bza_wb_comb_read
   logic [TURN_W-1:0] turn_beats;
   logic [COMB_PORT_BURSTS-1:0] region_busy[NUM_PORTS];
 
+  logic start;
+
   assign start_ready = rst_n && !held[start_entry];
+  assign start = start_valid && start_ready;
 
   // Only the short entries and the oldest long entry may take a turn, so long combines
   // are read one after another.
+  logic [COMB_ENTRIES-1:0] long_waits;
   logic [COMB_ENTRIES-1:0] may_turn;
   logic [COMB_ENTRIES-1:0] closing;
 
   always_comb begin
     for (int e = 0; e < COMB_ENTRIES; e++) begin
-      may_turn[e] = held[e] && !stop[e] &&
-          !(held_long[e] && (taken_before[e] & held & held_long) != '0);
+      long_waits[e] = held[e] && held_long[e] && (taken_before[e] & held & held_long) != '0;
+      may_turn[e]   = held[e] && !stop[e] && !long_waits[e];
     end
   end
 
@@ -94,8 +98,12 @@ module bza_wb_comb_read
   end
 
   // The entry of the turn keeps it until it has issued COMB_TURN_BEATS beats in it. The
-  // turn then passes to the next entry that may take one, in entry order.
+  // turn then passes to the entry that has waited longest among those that may take one,
+  // and the entry of the last turn comes last.
+  logic turn_given;
   logic turn_kept;
+  logic [COMB_ENTRIES-1:0] ahead[COMB_ENTRIES];
+  logic [COMB_ENTRIES-1:0] candidates;
   logic [COMB_ENTRY_W-1:0] pick;
   logic pick_found;
   logic turn_new;
@@ -103,12 +111,18 @@ module bza_wb_comb_read
   assign turn_kept = may_turn[entry] && turn_beats < TURN_W'(COMB_TURN_BEATS);
 
   always_comb begin
-    pick_found = 1'b0;
+    candidates = may_turn;
+    if (turn_given) begin
+      candidates[entry] = 1'b0;
+    end
+    if (candidates == '0) begin
+      candidates = may_turn;
+    end
+    pick_found = may_turn != '0;
     pick = entry;
-    for (int step = COMB_ENTRIES; step >= 1; step--) begin
-      if (may_turn[entry+COMB_ENTRY_W'(step)]) begin
-        pick_found = 1'b1;
-        pick = entry + COMB_ENTRY_W'(step);
+    for (int e = 0; e < COMB_ENTRIES; e++) begin
+      if (candidates[e] && (ahead[e] & candidates & ~(COMB_ENTRIES'(1) << e)) == '0) begin
+        pick = COMB_ENTRY_W'(e);
       end
     end
     if (turn_kept) begin
@@ -244,11 +258,59 @@ module bza_wb_comb_read
     end
   end
 
+  // the entry of the last turn, until its end marker
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_given <= 1'b0;
+    end else if (turn_new) begin
+      turn_given <= 1'b1;
+    end else if (mark_done && mark_entry == entry) begin
+      turn_given <= 1'b0;
+    end
+  end
+
+  // Turn order, with ahead[e][d] set while entry d is ahead of entry e. An entry goes to
+  // the back when its turn ends, when it is taken, and in every cycle in which it is a
+  // long entry waiting for an older one. A long entry therefore joins the order behind
+  // every entry already allowed to read once the long entry before it has ended. When
+  // two entries go back in one cycle, the waiting long entry goes behind the one taken
+  // and the one taken behind the one whose turn ended.
+  localparam int unsigned MOVE_W = 2;
+
+  logic [MOVE_W-1:0] move[COMB_ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < COMB_ENTRIES; e++) begin
+      move[e] = '0;
+      if (turn_new && turn_given && entry == COMB_ENTRY_W'(e)) begin
+        move[e] = MOVE_W'(1);
+      end
+      if (start && start_entry == COMB_ENTRY_W'(e)) begin
+        move[e] = MOVE_W'(2);
+      end
+      if (long_waits[e]) begin
+        move[e] = MOVE_W'(3);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        ahead[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < COMB_ENTRIES; e++) begin
+        for (int d = 0; d < COMB_ENTRIES; d++) begin
+          if (d != e && (move[e] != '0 || move[d] != '0)) begin
+            ahead[e][d] <= move[e] > move[d] || (move[e] == move[d] && e > d);
+          end
+        end
+      end
+    end
+  end
+
   // read positions, loaded at the start and stored back at the end of every row
-  logic start;
-
-  assign start = start_valid && start_ready;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;

@@ -16,7 +16,12 @@ module tb_comb;
   localparam int unsigned QUEUE_LONGS = 4;
   localparam int unsigned QUEUE_LONG_PARTS = 120;
   localparam int unsigned QUEUE_SHORT = QUEUE_LONG_FIRST + QUEUE_LONGS;
-  localparam int unsigned JOBS = QUEUE_SHORT + 1;
+  localparam int unsigned QUEUE_LATE = QUEUE_SHORT + 1;
+  localparam int unsigned ORDER_LONG_FIRST = QUEUE_LATE + 1;
+  localparam int unsigned ORDER_SHORT_FIRST = ORDER_LONG_FIRST + 2;
+  localparam int unsigned ORDER_SHORT_PARTS = 7;
+  localparam int unsigned JOBS = ORDER_SHORT_FIRST + 2;
+  localparam int unsigned LONG_TURN_BEATS = 17 * QUEUE_LONG_PARTS + 1;
   localparam longint unsigned REGION_BASE = 64'h2_0000_0000;
   localparam longint unsigned REGION_SIZE = 64'h100_0000;
   localparam real NEG_INF = $bitstoreal(64'hFFF0_0000_0000_0000);
@@ -171,7 +176,12 @@ module tb_comb;
   // Queue side: each job takes a free entry drawn at random. The rate job starts once every
   // earlier job has ended, and the long and short pair once the rate job has ended. Then
   // four long jobs follow, of which at most three hold an entry at once as in the combine
-  // queue, and a short job is offered ahead of the fourth while the first is being read.
+  // queue, and a short job is offered ahead of the fourth while the first is being read,
+  // and a second one while the first reads its last row. Last, two long jobs take entries
+  // 1 and 2, and two short jobs take entries 0 and 3 a few cycles apart during a turn of
+  // the first long job. The jobs of the last two groups take fixed entries, in which turns
+  // by entry number would let the later short job or the second long job read first. The
+  // second long job of the last group is stopped before it reads and ends before the first.
   int entry_job[COMB_ENTRIES];
   bit entry_busy[COMB_ENTRIES];
   int next_job = 0;
@@ -189,9 +199,28 @@ module tb_comb;
     if (position == QUEUE_SHORT - 1) begin
       return QUEUE_SHORT;
     end else if (position == QUEUE_SHORT) begin
+      return QUEUE_LATE;
+    end else if (position == QUEUE_LATE) begin
       return QUEUE_SHORT - 1;
     end
     return position;
+  endfunction
+
+  function automatic int fixed_entry(input int job);
+    if (job >= QUEUE_LONG_FIRST && job < QUEUE_SHORT - 1) begin
+      return job - QUEUE_LONG_FIRST;
+    end else if (job == QUEUE_SHORT - 1) begin
+      return 0;
+    end else if (job == QUEUE_SHORT || job == QUEUE_LATE) begin
+      return 3;
+    end else if (job >= ORDER_LONG_FIRST && job < ORDER_SHORT_FIRST) begin
+      return job - ORDER_LONG_FIRST + 1;
+    end else if (job == ORDER_SHORT_FIRST) begin
+      return 0;
+    end else if (job == ORDER_SHORT_FIRST + 1) begin
+      return 3;
+    end
+    return -1;
   endfunction
 
   function automatic int longs_held();
@@ -271,7 +300,22 @@ module tb_comb;
         end else if (next_job == QUEUE_SHORT - 1) begin
           allowed = cycle >= job_started_at[QUEUE_LONG_FIRST] + longint'(queue_short_delay);
         end else if (next_job == QUEUE_SHORT) begin
+          allowed = last_row_read[QUEUE_LONG_FIRST];
+        end else if (next_job == QUEUE_LATE) begin
           allowed = longs_held() < COMB_ENTRIES - 1;
+        end else if (next_job == ORDER_LONG_FIRST) begin
+          allowed = jobs_ended == ORDER_LONG_FIRST;
+        end else if (next_job == ORDER_SHORT_FIRST) begin
+          allowed = job_first_read_at[ORDER_LONG_FIRST] != 0 &&
+              cycle >= job_first_read_at[ORDER_LONG_FIRST] + 200;
+        end else if (next_job == ORDER_SHORT_FIRST + 1) begin
+          allowed = cycle >= job_started_at[ORDER_SHORT_FIRST] + 3;
+        end
+        if (fixed_entry(offered_job(next_job)) >= 0) begin
+          free_entries.delete();
+          if (!entry_busy[fixed_entry(offered_job(next_job))]) begin
+            free_entries.push_back(fixed_entry(offered_job(next_job)));
+          end
         end
         if (allowed && free_entries.size() != 0 &&
             (next_job == SHORT_JOB || next_job >= QUEUE_LONG_FIRST || chance(
@@ -308,6 +352,9 @@ module tb_comb;
   longint unsigned job_first_read_at[JOBS];
   longint unsigned job_last_read_at[JOBS];
   longint unsigned beats_before_short = 0;
+  longint unsigned beats_before_late = 0;
+  longint unsigned beats_before_order = 0;
+  bit last_row_read[JOBS];
 
   // bursts of the four long jobs and the short one, by the cycle their address was offered
   typedef struct {
@@ -366,6 +413,10 @@ module tb_comb;
                 job_last_read_at[job] = ar_offered_at;
               end
               queue_issued.push_back('{offered_at: ar_offered_at, job: job, len: burst.len});
+              if (burst.addr >= job_scratch[job] + longint'(SCRATCH_ROW_BYTES) *
+                  longint'(job_parts[job] * (8 * job_qtok[job] - 1))) begin
+                last_row_read[job] = 1'b1;
+              end
             end
           end
           bursts.push_back(burst);
@@ -484,10 +535,14 @@ module tb_comb;
         job_parts[job] = QUEUE_LONG_PARTS;
         job_qtok[job] = 4;
         job_stop_at[job] = -1;
-      end else if (job == QUEUE_SHORT) begin
+      end else if (job == QUEUE_SHORT || job == QUEUE_LATE) begin
         job_parts[job] = $urandom_range(7, 2);
         job_qtok[job] = $urandom_range(15 / job_parts[job] > 4 ? 4 : 15 / job_parts[job], 1);
         job_stop_at[job] = -1;
+      end else if (job >= ORDER_LONG_FIRST) begin
+        job_parts[job] = job < ORDER_SHORT_FIRST ? QUEUE_LONG_PARTS : ORDER_SHORT_PARTS;
+        job_qtok[job] = job < ORDER_SHORT_FIRST ? 4 : 2;
+        job_stop_at[job] = job == ORDER_LONG_FIRST + 1 ? 6000 : -1;
       end
       job_error_addr[job] = 0;
       job_first_read_at[job] = 0;
@@ -496,6 +551,7 @@ module tb_comb;
       job_rows_seen[job] = 0;
       job_ended[job] = 1'b0;
       job_error_seen[job] = 1'b0;
+      last_row_read[job] = 1'b0;
     end
     job_error_addr[5]  = job_scratch[5] + 64 * $urandom_range(17 * job_parts[5] * 8 - 1);
     job_error_addr[11] = job_scratch[11] + 64 * (17 * job_parts[11] * 8 * job_qtok[11] - 1);
@@ -569,6 +625,43 @@ module tb_comb;
           ));
     check(job_ended_at[QUEUE_SHORT] < job_ended_at[QUEUE_LONG_FIRST],
           "short job ended before the first long job");
+
+    // A short job taken while the first long job reads its last row reads before the second
+    // long job, after at most the rest of the first long job's turn.
+    foreach (queue_issued[i]) begin
+      if (queue_issued[i].job != QUEUE_LATE &&
+          queue_issued[i].offered_at > job_started_at[QUEUE_LATE] &&
+          queue_issued[i].offered_at < job_first_read_at[QUEUE_LATE]) begin
+        beats_before_late += longint'(queue_issued[i].len);
+      end
+      if (queue_issued[i].job != ORDER_SHORT_FIRST &&
+          queue_issued[i].offered_at > job_started_at[ORDER_SHORT_FIRST] &&
+          queue_issued[i].offered_at < job_first_read_at[ORDER_SHORT_FIRST]) begin
+        beats_before_order += longint'(queue_issued[i].len);
+      end
+    end
+    check(job_started_at[QUEUE_LATE] < job_last_read_at[QUEUE_LONG_FIRST],
+          "second short job taken before the last read of the first long job");
+    check(job_first_read_at[QUEUE_LATE] < job_first_read_at[QUEUE_LONG_FIRST+1], $sformatf(
+          "second short job read from cycle %0d, second long job from cycle %0d",
+          job_first_read_at[QUEUE_LATE],
+          job_first_read_at[QUEUE_LONG_FIRST+1]
+          ));
+    check(beats_before_late <= LONG_TURN_BEATS, $sformatf(
+          "second short job read after %0d beats of other jobs", beats_before_late));
+
+    // Of two short jobs taken during a turn of the oldest long job, the first reads first,
+    // after at most the rest of that turn.
+    check(job_first_read_at[ORDER_SHORT_FIRST] < job_first_read_at[ORDER_SHORT_FIRST+1], $sformatf(
+          "short job in entry 0 read from cycle %0d, the later one in entry 3 from cycle %0d",
+          job_first_read_at[ORDER_SHORT_FIRST],
+          job_first_read_at[ORDER_SHORT_FIRST+1]
+          ));
+    check(beats_before_order <= LONG_TURN_BEATS, $sformatf(
+          "short job in entry 0 read after %0d beats of other jobs", beats_before_order));
+    check(job_first_read_at[ORDER_LONG_FIRST+1] == 0, "stopped long job read nothing");
+    check(job_ended_at[ORDER_LONG_FIRST+1] < job_ended_at[ORDER_LONG_FIRST],
+          "stopped long job ended before the older long job");
     $display(
         "tb_comb: four long jobs of %0d partitions and 32 rows ended %0d, %0d, %0d and %0d cycles after the first was taken",
         QUEUE_LONG_PARTS, job_ended_at[QUEUE_LONG_FIRST] - job_started_at[QUEUE_LONG_FIRST],
@@ -581,6 +674,15 @@ module tb_comb;
         job_started_at[QUEUE_SHORT] - job_started_at[QUEUE_LONG_FIRST],
         job_first_read_at[QUEUE_SHORT] - job_started_at[QUEUE_SHORT], beats_before_short,
         job_ended_at[QUEUE_SHORT] - job_started_at[QUEUE_SHORT]);
+    $display(
+        "tb_comb: short job of %0d partitions and %0d rows taken during the last row of the first long job, first read after %0d cycles and %0d beats of other reads",
+        job_parts[QUEUE_LATE], 8 * job_qtok[QUEUE_LATE],
+        job_first_read_at[QUEUE_LATE] - job_started_at[QUEUE_LATE], beats_before_late);
+    $display(
+        "tb_comb: two short jobs taken 3 cycles apart during a long turn, first read after %0d and %0d cycles, %0d beats of other reads before the first",
+        job_first_read_at[ORDER_SHORT_FIRST] - job_started_at[ORDER_SHORT_FIRST],
+        job_first_read_at[ORDER_SHORT_FIRST+1] - job_started_at[ORDER_SHORT_FIRST+1],
+        beats_before_order);
     $display("tb_comb: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_comb: FAILED");
