@@ -577,8 +577,8 @@ found.
        the short entries take turns, so long combines are read one at a time in
        the order taken, and a long job may not take the last free entry while
        another entry holds a long job. A short split job therefore takes the free
-       entry at once and reads after at most the rest of one turn of the oldest
-       long combine (2,041 beats at 120 partitions).
+       entry at once and reads after at most one turn of a long combine (2,041
+       beats at 120 partitions), given the turn order of DR55.
      - ``combine_long_four_short``; ``make unit-comb`` (four long combines of 120
        partitions and a short one)
    * - DR48
@@ -599,3 +599,52 @@ found.
        list's checker asserts the two lists and at most three long entries.
      - ``combine_abort_middle``, ``combine_reset_middle``, ``hazard_long_combine_two``,
        ``random_mix_split``, ``make unit-comb``, ``make unit-wb``
+   * - DR55
+     - A short combine's wait on the long combines can be two turns, not one. (a)
+       Long jobs of 120 partitions and n = 4 hold entries 0, 1 and 2, and a fourth
+       waits. Short job S takes entry 3 while the first reads its last row. When
+       the first pushes its end marker the second may read, and turns in entry
+       order give it entry 1 before S, so S waits up to 4,082 beats, about 2,750
+       cycles at 1.5 beats per cycle. (b) With long jobs in entries 1 and 2, S1
+       taken into entry 0 and S2 into entry 3 a few cycles later, entry order
+       serves S2 before S1 after the turn of entry 1, and S1 waits about 4,850
+       beats, over 3,200 cycles.
+     - medium
+     - Turns are given in order of waiting, from a 4 x 4 order matrix in the read
+       engine. An entry goes to the back when its turn ends, when it is taken, and
+       in every cycle in which it is a long entry waiting for an older one, so a
+       long entry joins the order behind every entry already allowed when the
+       long entry before it ends. An allowed entry waits at most for the rest of
+       the turn in progress and one turn of each other allowed entry. The
+       specification states the bound of one long turn for a short combine, and
+       the 3,000 cycles of the DR47 case with the read rate it needs (0.75 beats
+       per cycle from the short combine's start to its first read).
+     - The assertions ``a_turn_once`` and ``a_turn_joined``; ``make unit-comb``
+       (cases a and b on fixed entries); ``combine_long_four_short``
+   * - DR56
+     - Stopped long combines do not end in start order. The first long combine
+       reads and the second waits. The second is aborted, its end marker is pushed
+       at the next row start without a turn, ahead of the later rows of the first,
+       and it ends first, against the statement that long combines end in the
+       order in which they started.
+     - low
+     - The specification limits the order to long combines that are not stopped,
+       and states that a stopped combine ends once the reads it has issued have
+       returned. The chapter states that a stopped long entry is closed at the
+       next row start, ahead of every turn.
+     - ``make unit-comb`` (a long combine stopped while it waits for an older one
+       reads nothing and ends first); the assertions ``a_stop_between_rows`` and
+       ``a_end_marked``
+   * - DR57
+     - The turn rule read literally gives a turn to an entry that may not take
+       one. The only short job, in entry 1, ends 272 beats into its turn, a long
+       job takes entry 0 and a younger long job entry 1 a cycle later, and
+       keeping the turn in entry 1 would let the younger long job read before the
+       older one.
+     - low
+     - None needed in the design. The end marker of the turn's entry closes the
+       turn and clears the entry's claim to the last turn, and a turn is kept only
+       by an entry that may take one. The chapter states both, and that the choice
+       samples the held, long, age, order and stop bits of the first cycle of a
+       row start.
+     - The assertions ``a_turn_allowed`` and ``a_long_alone``; ``make unit-comb``

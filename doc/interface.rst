@@ -917,26 +917,40 @@ them:
 * Long combines read one at a time. A long combine queues its first scratch read
   for a port only after every long combine that started before it has queued its
   last, so its addresses follow theirs on the ports, apart from at most one burst
-  per port that still waits for its address handshake. Long combines therefore end
-  in the order in which they started, which is the order in which the last
-  partitions of their jobs were computed.
+  per port that still waits for its address handshake. Long combines that are not
+  stopped therefore end in the order in which they started, which is the order in
+  which the last partitions of their jobs were computed. A stopped long combine
+  issues no further scratch read and ends once the reads it has issued have
+  returned, so it can end before a long combine that started earlier.
 * At most three long combines are started at once, so a place is always left for a
   short one.
 
-The oldest long combine and every short combine read in turns of whole rows. A
-turn reads rows of one job until at least 512 beats of records have been
-requested in it, so it holds at most 17P + 511 beats of records and one M* beat
-per row. A combine that is allowed to read waits at most for the rest of the turn
-in progress and one turn of each other combine allowed to read. A stopped combine
-takes no turn.
+The oldest long combine and every short combine are allowed to read, and they read
+in turns of whole rows. A turn reads rows of one job until at least 512 beats of
+records have been requested in it, so it holds at most 17P + 511 beats of records
+and one M* beat per row. A stopped combine takes no turn. Turns are given in order
+of waiting. A combine joins that order behind every combine already allowed to
+read, when it starts or, if it is long, when the long combine before it ends, and
+goes behind them again at the end of each of its turns. A combine that is allowed
+to read therefore waits at most for the rest of the turn in progress and one turn
+of each other combine allowed to read, and the combine whose turn is in progress
+takes no further turn before it.
 
 A short job whose last partial write is answered while no other short job waits
 for a combine or combines starts its combine at once. Its first scratch read then
-waits at most for the rest of one turn of the oldest long combine, which is the
-only other combine allowed to read. Under the memory model, when four jobs of 120
-partitions and n = 4 combine or wait, a short split job follows and no other job is
-in the block, the short job's first scratch read address is sent within 3,000
-cycles of the write response of its last partial write.
+waits at most for one turn of a long combine. That is the rest of the turn of the
+oldest long combine, or one turn of the next long combine when that one was
+allowed to read before the short combine started. A long combine that becomes the
+oldest after the short combine has started reads after it. For a long combine of
+120 partitions a turn is one row, 2,041 beats.
+
+Under the memory model, when four jobs of 120 partitions and n = 4 combine or wait,
+a short split job follows and no other job is in the block, the short job's first
+scratch read address is sent within 3,000 cycles of the write response of its last
+partial write, provided that combine reads are issued at an average of at least
+0.75 beats per cycle from the start of the short combine to its first scratch read.
+The rate of 1.5 beats per cycle above is an average over a whole combine and does
+not bound a shorter interval, so the bound assumes half of it.
 
 A combine writes the outputs of each row as one burst of four beats, or two where
 the row crosses a 4 KB boundary, and its log-sum-exp words as ceil(n / 2) bursts
@@ -1035,8 +1049,9 @@ resource.
        partitions).
    * - combines of several jobs
      - Up to four run at once and end in any order. Long combines read one at a
-       time, in the order in which they started, and a short combine reads beside
-       the oldest long one in turns of whole rows (see Combining partitions).
+       time, in the order in which they started, and short combines read beside
+       the oldest long one in turns of whole rows, given in order of waiting (see
+       Combining partitions).
    * - scratch areas of two jobs in the job table that overlap
      - Undefined data for both jobs (see Scratch partials).
    * - output area of a job in the job table that overlaps the output or scratch

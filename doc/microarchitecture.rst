@@ -1105,21 +1105,47 @@ Turns
 
 The read engine keeps a long bit for every entry it holds, set at the start from
 ``comb_long`` of the start fields, and an age bit for every pair of entries, set
-when the younger one is taken. An entry may take a turn when it is short, or when it
-is long and no long entry taken before it is still held. Only the oldest long entry
-held and the short entries therefore read. A long entry has its first turn after
-the long entry before it has pushed its end marker, so long entries are read one
-after another in the order in which they were taken, and the first of them ends
-after about the time it would take alone.
+when the younger one is taken. An entry may take a turn when it is not stopped and
+is short, or long with no long entry taken before it still held. Only the oldest
+long entry held and the short entries therefore read. A long entry has its first
+turn after the long entry before it has pushed its end marker, so long entries are
+read one after another in the order in which they were taken, and the first of them
+ends after about the time it would take alone.
+
+Turns are given in order of waiting. The engine keeps a 4 x 4 order matrix
+(``ahead``), in which bit d of row e is set while entry d is ahead of entry e. An
+entry goes behind every other entry:
+
+* when its turn ends, which is in the cycle in which the next turn is given;
+* when it is taken;
+* in every cycle in which it is a long entry that may not take a turn because an
+  older long entry is held.
+
+When two entries go back in the same cycle, the entry whose turn ended stays ahead
+of the entry taken, and a waiting long entry goes behind both. A long entry
+therefore joins the order behind every entry that was allowed to read before the
+long entry ahead of it pushed its end marker, and its position before that does
+not count. The matrix takes 12 flip-flops, and the choice adds one AND and one zero
+test per entry to the row-start path.
 
 At the start of every row the engine chooses one of the entries it holds, in this
 priority:
 
 1. a stopped entry, the lowest first, which pushes its end marker without a turn;
-2. the entry of the turn in progress, while it has issued fewer than
-   ``COMB_TURN_BEATS`` (512) data beats in the turn;
-3. the next entry that may take a turn, in entry order after the entry of the last
-   turn, which begins a new turn. The entry of the last turn comes last.
+2. the entry of the turn in progress, while it may take a turn and has issued fewer
+   than ``COMB_TURN_BEATS`` (512) data beats in the turn;
+3. the entry that may take a turn and has no such entry ahead of it, leaving out
+   the entry of the last turn unless it is the only one, which begins a new turn.
+
+The choice is made in the first of the two cycles of a row start, from the held,
+long, age, order and ``stop`` bits of that cycle. An entry taken at the end of that
+cycle waits for the next choice. A turn also ends when its entry pushes its end
+marker, which sets the turn's beat count to ``COMB_TURN_BEATS`` and clears the
+entry's claim to the last turn, so a job taken into that entry later begins no turn
+under rule 2 and is not left out under rule 3. For example, when the only short
+entry, entry 1, ends 272 beats into its turn, a long job is taken into entry 0 and a
+younger long job into entry 1 a cycle later, no turn is in progress, the younger
+long job may not take one, and entry 0 is chosen.
 
 Choosing an entry for a row takes two cycles, and closing a stopped entry two
 cycles that leave the turn in progress and its count unchanged. A turn therefore
@@ -1128,23 +1154,39 @@ holds at most 17P + 511 data beats of its entry and one M* beat per row. A row o
 job of two partitions and one query token (34 data beats a row) fit in one turn.
 Within a turn the engine waits only for a free region, a free place in the request
 order or a free address register, and it issues at most one burst per cycle, so a
-turn lasts as long as its beats take at the read rate. At the 1.5 beats per cycle
-of :doc:`interface`, a turn of one row of 120 partitions (2,041 beats) takes about
-1,360 cycles.
+turn lasts as long as its beats take at the read rate.
 
 An entry that may take a turn waits at most for the rest of the turn in progress
-and one turn of each other entry that may take one, so for at most three turns. A
-short entry taken while every other entry held is long waits for the rest of one
-turn of the oldest long entry. Take four jobs of 120 partitions and n = 4 that
+and one turn of each other entry that may take one, because every entry that has a
+turn after it became allowed goes behind it. The entry of the turn in progress has
+no further turn before it, so the wait is at most three turns. The checker asserts
+both halves of the order: while an entry may take a turn and waits, no other entry
+begins a second turn (``a_turn_once``), and an entry that becomes allowed begins no
+turn before each entry that was allowed before it, other than the entry of the turn
+in progress, has begun one (``a_turn_joined``).
+
+A short entry taken while every other entry held is long therefore waits for at
+most one turn of a long entry. Take four jobs of 120 partitions and n = 4 that
 complete one after another. Three take entries and the fourth stays at the head of
 the long list, because the last free entry is kept from it. A short split job
-appended after them goes into the free entry within a few cycles, and issues its
-first read after at most 2,041 beats of the oldest long job. The oldest long job
-ends after its 32 rows in about the time it takes alone, and its entry then takes
-the fourth.
+appended after them goes into the free entry within a few cycles. When it is taken
+while the oldest long job reads its last row, the second long job becomes allowed
+only after that row and goes behind the short job. When it is taken after the
+oldest long job has ended and the second has been allowed, it waits for at most one
+turn of the second. Either way it issues its first read after at most 2,041 beats of
+long reads. At 0.75 beats per cycle those and the short job's first read take 2,723
+cycles, which leaves 277 of the 3,000 cycles of :doc:`interface` for the write
+response to reach the start. At the 1.5 beats per cycle that a combine of 120
+partitions reaches on average they take about 1,360. The oldest long job ends after
+its 32 rows in about the time it takes alone, and its entry then takes the fourth.
 
-Reset clears the held, long and age bits and the long bits and lists of the ready
-list, and closes the turn, so the engine starts by choosing.
+A long entry that is stopped is closed at the next row start, ahead of every turn,
+so its end marker can be pushed between two rows of the oldest long entry and it
+can end before it. Long entries end in the order in which they were taken only
+while none of them is stopped.
+
+Reset clears the held, long, age and order bits and the long bits and lists of the
+ready list, and closes the turn, so the engine starts by choosing.
 
 Read budget
 ~~~~~~~~~~~
