@@ -579,7 +579,7 @@ found.
        the order taken, and a long job may not take the last free entry while
        another entry holds a long job. A short split job therefore takes the free
        entry at once and reads after at most one turn of a long combine (2,041
-       beats at 120 partitions), given the turn order of DR55.
+       beats at 120 partitions), given the turn order of DR54.
      - ``combine_long_four_short``; ``make unit-comb`` (four long combines of 120
        partitions and a short one)
    * - DR48
@@ -673,7 +673,7 @@ found.
        appended position fails the job with TABLE_FAULT.
      - the case "table fault on an appended block" of ``test_append_failures``
        on the reference model (``make model-test``)
-   * - DR55
+   * - DR54
      - A short combine's wait on the long combines can be two turns, not one. (a)
        Long jobs of 120 partitions and n = 4 hold entries 0, 1 and 2, and a fourth
        waits. Short job S takes entry 3 while the first reads its last row. When
@@ -695,7 +695,7 @@ found.
        per cycle from the short combine's start to its first read).
      - The assertions ``a_turn_once`` and ``a_turn_joined``; ``make unit-comb``
        (cases a and b on fixed entries); ``combine_long_four_short``
-   * - DR56
+   * - DR55
      - Stopped long combines do not end in start order. The first long combine
        reads and the second waits. The second is aborted, its end marker is pushed
        at the next row start without a turn, ahead of the later rows of the first,
@@ -709,7 +709,7 @@ found.
      - ``make unit-comb`` (a long combine stopped while it waits for an older one
        reads nothing and ends first); the assertions ``a_stop_between_rows`` and
        ``a_end_marked``
-   * - DR57
+   * - DR56
      - The turn rule read literally gives a turn to an entry that may not take
        one. The only short job, in entry 1, ends 272 beats into its turn, a long
        job takes entry 0 and a younger long job entry 1 a cycle later, and
