@@ -45,7 +45,9 @@ ring    | job queue   |<--end---|           |            | walker     |
   filled them, block records sent ahead of their scale pairs, appended positions
   sent as bypass records, and table and scale faults that end the job.
 - Four read ports with KV and metadata queues (KV guaranteed 4 of 8 bursts), a
-  metadata hub that spreads every stream over the ports, write-tracker checks of
+  metadata hub that spreads every stream over the ports and keeps a response region
+  of every port for the readers that take their answers at once, write-tracker
+  checks of
   every checked read and KV burst before its port queue, and 256-beat reorder
   buffers per port. A reorder slot takes its next burst only once its old rows are
   read, so no R channel ever waits. K and V leave in token order with credits, and
@@ -67,8 +69,9 @@ ring    | job queue   |<--end---|           |            | walker     |
   partials, behind a write arbiter, and a partition combiner that runs beside the
   drain path. Split jobs wait in a ready list and a 4-entry combine queue. The
   combiner reads scratch on its own read path to every port into reserved buffer
-  space, merges two beats per cycle, and serves the four entries in turns of whole
-  rows, so a short combine does not wait for a long one.
+  space, merges two beats per cycle, and serves its entries in turns of whole rows
+  in the order of waiting. Long combines are read one at a time and never take the
+  last free entry, so a short combine waits at most one turn of a long one.
 
 ## Measured results
 
