@@ -47,9 +47,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 - Four read ports with KV and metadata queues (KV guaranteed 4 of 8 bursts), a
   metadata hub that spreads every stream over the ports and keeps a response region
   of every port for the readers that take their answers at once, write-tracker
-  checks of
-  every checked read and KV burst before its port queue, and 256-beat reorder
-  buffers per port. A reorder slot takes its next burst only once its old rows are
+  checks of every checked read and KV burst before its port queue, and 256-beat
+  reorder buffers per port. A reorder slot takes its next burst only once its old rows are
   read, so no R channel ever waits. K and V leave in token order with credits, and
   appended tokens come from the bypass port. Read errors, faults and aborts end the
   partition with a kill token.
