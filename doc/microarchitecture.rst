@@ -1489,7 +1489,7 @@ that freed a slot.
      - ``BYPASS_JOBS`` x mean context length / slot lifetime, the read rate that
        the slots allow when every job holds a slot for the mean lifetime
    * - occupancy
-     - share of cycles with 0 to 4 slots taken
+     - share of cycles with 0 to ``BYPASS_JOBS`` (6) slots taken
    * - held
      - cycles in which the scheduler holds a first partition for a free slot
    * - ready
@@ -1540,7 +1540,7 @@ The read rate is measured as :doc:`interface` defines it, by the perf tests of
 ``make perf`` (``dv/tests/cases/perf.list``). Every batch and short job of these
 runs reads its source token, writes it and takes it by bypass, so a 128-token job
 reads 127 tokens from memory. The append-slot bound of such jobs is therefore
-4 x 127 tokens per slot lifetime, while the append account prints it with the
+6 x 127 tokens per slot lifetime, while the append account prints it with the
 context length of 128. Each test runs once with its fixed seed. A rate marked as
 measured on an earlier RTL has not been retaken on the design as this chapter
 describes it.
@@ -1557,8 +1557,8 @@ describes it.
      - Tests in ``make perf``
    * - decode batch, 64 sequences, 1K to 32K, n = 1
      - ROWS=8
-     - 0.773
-     - 0.849
+     - 0.772
+     - 0.848
      - 0.90
      - ``perf_decode_batch_n1``, ``perf_decode_batch_n1_whole``
    * - decode batch, 64 sequences, 1K to 32K, n = 4
@@ -1569,19 +1569,19 @@ describes it.
      - ``perf_decode_batch_n4``, ``perf_decode_batch_n4_whole``
    * - 256 back-to-back 128-token jobs, n = 1
      - ROWS=8
-     - 0.732
-     - 0.748
+     - 0.723
+     - 0.760
      - 0.75
      - ``perf_short_jobs_n1``, ``perf_short_jobs_n1_whole``
    * - 256 back-to-back 128-token jobs, n = 4
      - ROWS=32
-     - 0.590
-     - 0.611
+     - 0.592
+     - 0.608
      - 0.75
      - ``perf_short_jobs_n4``, ``perf_short_jobs_n4_whole``
    * - 64 back-to-back 128-token jobs, n = 4
      - ROWS=32
-     - 0.487, measured on an earlier RTL, not retaken
+     - 0.568
      - not run
      - 0.75
      - ``perf_short_jobs_n4_64``
@@ -1654,80 +1654,103 @@ low).
 
 .. list-table:: R-channel cycles, idle cycles by state and append and hub figures, 128-token jobs
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 32 17 17 17 17
 
    * - Cycles
      - n = 1
      - n = 1, whole bursts
      - n = 4
+     - n = 4, whole bursts
    * - KV beat
-     - 73.2%
-     - 74.8%
-     - 59.0%
+     - 72.3%
+     - 76.0%
+     - 59.2%
+     - 60.8%
    * - metadata beat
-     - 7.5%
-     - 7.7%
+     - 7.4%
+     - 7.8%
      - 20.5%
+     - 21.1%
    * - RVALID withheld by the memory model
-     - 9.0%
-     - 9.3%
      - 8.9%
+     - 9.5%
+     - 8.9%
+     - 9.2%
    * - idle
-     - 10.4%
-     - 8.2%
-     - 11.7%
+     - 11.4%
+     - 6.7%
+     - 11.3%
+     - 8.9%
    * - idle, 0 issuing
-     - 1,973
-     - 1,444
-     - 2,214
+     - 2,198
+     - 1,214
+     - 2,126
+     - 1,622
    * - idle, 1 no slot
-     - 12,863
-     - 7,528
-     - 13,348
+     - 14,317
+     - 5,635
+     - 13,123
+     - 8,310
    * - idle, 2 meta limit
-     - 1,125
-     - 1,783
-     - 815
+     - 1,178
+     - 1,949
+     - 645
+     - 318
    * - idle, 3 no block
      - 300
      - 324
      - 516
+     - 416
    * - idle, 4 scale wait
      - 0
-     - 91
+     - 205
      - 31
+     - 14
    * - idle, 5 credit
-     - 22
-     - 206
-     - 4,850
+     - 0
+     - 33
+     - 4,407
+     - 4,736
    * - idle, 6 no partition
-     - 2,112
-     - 2,662
-     - 3,328
+     - 2,505
+     - 2,083
+     - 3,414
+     - 3,101
    * - idle, 8 no grant
      - 8
-     - 219
+     - 8
+     - 8
      - 8
    * - idle, 9 queue full
      - 0
      - 0
      - 0
+     - 0
    * - append slot lifetime, cycles
-     - 680.3
-     - 666.6
-     - 823.0
-   * - bound, 4 x 127 / lifetime
-     - 0.747
-     - 0.762
-     - 0.617
+     - 688.3
+     - 695.7
+     - 830.2
+     - 806.0
+   * - bound, 6 x 127 / lifetime
+     - 1.107
+     - 1.095
+     - 0.918
+     - 0.945
+   * - cycles with four append slots or more taken
+     - 95.5%
+     - 96.8%
+     - 96.1%
+     - 95.9%
    * - cycles with all 16 metadata IDs busy
      - 9.3%
-     - 68.6%
-     - 32.1%
+     - 81.4%
+     - 31.9%
+     - 70.7%
    * - cycles in which the next scale-pair read waits for a port
-     - 5.5%
-     - 61.6%
-     - 18.1%
+     - 4.7%
+     - 83.4%
+     - 18.7%
+     - 61.9%
 
 Decode batch
 ^^^^^^^^^^^^
@@ -1758,48 +1781,40 @@ The whole-burst rate of 0.805 was measured on an earlier RTL and not retaken.
 
 Three bounds apply to back-to-back 128-token jobs, besides the port supply:
 
-* The four append slots. Every job holds a slot, so the rate is at most
-  ``BYPASS_JOBS`` x 127 / slot lifetime.
+* The append slots. Every job holds a slot, so the rate is at most
+  ``BYPASS_JOBS`` x 127 / slot lifetime. With six slots this bound lies above 0.9 in
+  every run below, so the append slots do not bind.
 * The four fetch slots. A partition that spends longer in the fetch path than
-  4 x 128 / 0.75 = 683 cycles keeps the rate below 0.75. State 8 (no grant) counts
-  the idle cycles in which the fetch slots are the limit.
+  4 x 128 / 0.75 = 683 cycles keeps the rate below 0.75. Four append slots or more
+  are taken in 95% to 97% of the cycles, one for each partition in the fetch path,
+  and state 8 (no grant) counts the idle cycles in which the fetch slots are the
+  limit.
 * At n = 4, the Q, source and other metadata reads of a 128-token job leave a
   ceiling of 0.67 tokens per cycle under the memory model, below the 0.75 target.
 
-At n = 1 with interleaved returns the jobs read 0.732 tokens per cycle. 70% of the
-idle cycles wait for reorder slots (state 1), and the append slots, which live
-680.3 cycles, bound the rate at 0.747. A partition's first block record leaves
-211.1 cycles after its grant on average.
+At n = 1 with interleaved returns the jobs read 0.723 tokens per cycle. 70% of the
+idle cycles wait for reorder slots (state 1), and a partition's first block record
+leaves 215.7 cycles after its grant on average. With whole bursts the jobs read
+0.760 and meet the target. All 16 metadata IDs are then busy in 81.4% of the cycles,
+15.5 of them on average, so the specification's 4 metadata bursts per port limit
+the metadata reads of this run, and a scale-pair read waits for a port in 83.4% of
+the cycles. The first block record leaves 206.3 cycles after the grant.
 
-With whole bursts the jobs read 0.748, and the append slots bind. Each lives 666.6
-cycles, a bound of 0.762, and the scheduler holds a first partition for a free slot
-in 37.4% of the cycles. The 16 metadata IDs are all busy in 68.6% of the cycles,
-14.9 of them on average, so the specification's 4 metadata bursts per port limit the
-metadata reads of this run, and a scale-pair read waits for a port in 61.6% of the
-cycles. The first block record leaves 143.7 cycles after the grant. State 8 has 219
-idle cycles here and 8 in the other runs, so the four fetch slots do not bind.
+At n = 4 with interleaved returns the jobs read 0.592 tokens per cycle. Metadata
+takes 20.5% of the R-channel cycles, and 7.4 of the 32 response regions hold
+answered data on average. The idle cycles are 54% in state 1, 18% in state 5
+(credit, 98% of them waiting for a query credit) and 14% in state 6. With whole
+bursts the jobs read 0.608, and the idle cycles are 45% in state 1, 26% in state 5
+(97% waiting for a query credit) and 17% in state 6.
 
-At n = 4 with interleaved returns the jobs read 0.590 tokens per cycle. Metadata
-takes 20.5% of the R-channel cycles, and 7.5 of the 32 response regions hold
-answered data on average. The idle cycles are 53% in state 1, 19% in state 5
-(credit, 95% of them waiting for a query credit) and 13% in state 6. A partition's
-Q beats are all in 393 cycles after its last Q request, and the append slot lives
-823.0 cycles, a bound of 0.617.
+Drain credit will bind near the target at n = 4. In ``perf_short_jobs_n4_64`` (0.568
+tokens per cycle) the drain set is freed 166.4 cycles after a partition's final
+token on average, close to the 171 cycles per partition that 0.75 tokens per cycle
+allows.
 
-At n = 4 with whole bursts the jobs read 0.611 tokens per cycle. The four append
-slots are all taken in 95.8% of the cycles and live 793.4 cycles, a bound of 0.645
-as the append account prints it, with 128 tokens per job. The idle cycles are 44% in
-state 1, 24% in state 5 (96% of them waiting for a query credit) and 19% in state 6.
-
-Drain credit will bind near the target at n = 4. In ``perf_short_jobs_n4_64``,
-measured on an earlier RTL and not retaken, the drain set was freed 165 to 168
-cycles after a partition's final token, close to the 171 cycles per partition that
-0.75 tokens per cycle allows.
-
-In the n = 1 runs of the short jobs and the decode batch, measured on an earlier RTL
-and not retaken, at most 19.97 of the 32 response regions were busy on average, all
-32 were never busy together, and a port ran out of regions while it had a free ID in
-at most 1.02% of its cycles.
+In these runs at most 21.8 of the 32 response regions are busy on average, all 32
+are never busy together, and a port runs out of regions while it has a free ID in
+at most 1.74% of its cycles.
 
 Append overlap
 ^^^^^^^^^^^^^^
@@ -1815,9 +1830,8 @@ before its job ends.
 Moving maximum
 ^^^^^^^^^^^^^^
 
-``perf_moving_max`` (ROWS=8) took 3,514 cycles with the row maximum fixed and 3,514
-with it moving mid-page, so the move adds no fetch bubble. These figures were
-measured on an earlier RTL and not retaken.
+``perf_moving_max`` (ROWS=8) takes 3,681 cycles with the row maximum fixed and 3,681
+with it moving mid-page, so the move adds no fetch bubble.
 
 Combine beside a decode batch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -85,16 +85,16 @@ ring    | job queue   |<--end---|           |            | walker     |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp, split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
-| row maximum moving mid-page | 3,514 cycles with and without the move, measured on an earlier RTL, not retaken | no bubble | `perf_moving_max` in `make perf` |
-| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.773 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
-| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.849 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
+| row maximum moving mid-page | 3,681 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
+| decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.772 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
+| decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.848 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
 | decode batch, n = 4, ROWS=32 build | 0.754 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
 | decode batch, n = 4, whole-burst returns, ROWS=32 build | 0.805 tokens per cycle, measured on an earlier RTL, not retaken | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.723 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.760 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.590 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
-| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.611 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
-| 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.487 tokens per cycle, measured on an earlier RTL, not retaken | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.592 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
+| 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.608 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
+| 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.568 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
 | combine read rate, one job of 120 partitions of 32 rows, no other job | 1.750 beats per cycle with interleaved returns, 1.811 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
 | the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.778 beats per cycle interleaved (seed 1), 1.875 and 1.881 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
