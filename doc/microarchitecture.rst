@@ -1600,8 +1600,8 @@ low).
      - n = 1, whole bursts
      - n = 4
    * - KV beat
-     - 77.3%
-     - 84.9%
+     - 77.2%
+     - 84.8%
      - 75.4%
    * - metadata beat
      - 2.2%
@@ -1612,20 +1612,20 @@ low).
      - 9.7%
      - 8.9%
    * - idle
-     - 11.7%
-     - 3.0%
+     - 11.8%
+     - 3.1%
      - 11.0%
    * - idle, 0 issuing
-     - 84,369
-     - 21,521
+     - 84,907
+     - 22,489
      - 74,795
    * - idle, 1 no slot
-     - 573,011
-     - 122,334
+     - 577,813
+     - 129,241
      - 506,002
    * - idle, 2 meta limit
-     - 5,310
-     - 5,536
+     - 6,252
+     - 5,158
      - 10,882
    * - idle, 3 no block
      - 326
@@ -1636,12 +1636,12 @@ low).
      - 44
      - 9
    * - idle, 5 credit
-     - 218
-     - 101
+     - 616
+     - 38
      - 1,414
    * - idle, 6 no partition
-     - 6,359
-     - 5,611
+     - 6,076
+     - 5,849
      - 12,292
    * - idle, 8 no grant
      - 8
@@ -1760,8 +1760,8 @@ stalls leave, so it is reached only if no R-channel cycle carries metadata or is
 idle. The rate is bounded by the share of cycles that are neither withheld nor
 metadata beats, and the idle cycles make up the rest of the gap.
 
-At n = 1 the batch reads 0.773 tokens per cycle with interleaved returns and 0.849
-with whole bursts. Most idle cycles are in state 1 (86% of them with interleaved
+At n = 1 the batch reads 0.772 tokens per cycle with interleaved returns and 0.848
+with whole bursts. Most idle cycles are in state 1 (85% of them with interleaved
 returns, 79% with whole bursts), with every reorder slot of the port taken by bursts
 in their memory latency or by complete bursts whose block waits for in-order
 consumption or for its rows to be read. The bound is thus the reorder capacity of
