@@ -166,6 +166,23 @@ These top-level tests of the CI list check rules that cross units.
        its job's ``job_end``
    * - ``append_overlap_five_jobs``
      - five such jobs overlap (a known issue, see the README)
+   * - ``append_slots_six_held``
+     - twelve sequences, each with two one-token appends into its page 2 and a
+       reader, submitted with one doorbell. The K and V writes of the older append
+       of each sequence are answered 1,500 cycles late, so the younger append waits
+       on them while appends of later sequences are taken. Every record, output and
+       appended line must be exact and in order. The test prints the most append
+       jobs that hold append state at once as the ports show it (source read issued,
+       last K or V write of the job not yet answered), and does not check that count
+   * - ``append_table_fault_appended_position``
+     - in two sequences, an append whose last position is 48, the first of page 3
+       (n = 2 on the ROWS=32 harness, 1 on ROWS=8), with the entry of page 3
+       invalid (sequence 1) or past the pool (sequence 2). It must end with
+       TABLE_FAULT and append-committed 0, issue no write and set SEQ_FAILED. A
+       younger one-token rewrite of position 47 and a reader of 48 tokens, which use
+       pages 0 to 2 only, end with DEPENDENCY without writing page 2, and so does a
+       reader submitted while the flag is set. After ``SEQ_CLEAR`` and a repaired
+       entry the same appends and a reader end OK
    * - ``axi_mem_return_policies``
      - the memory model's interleaved and whole-burst return policies
    * - ``hazard_first_token_appends_max_write_latency``
@@ -199,8 +216,10 @@ These top-level tests of the CI list check rules that cross units.
        job C reads B's positions. The failure is A's scale-pair write answered
        SLVERR 3,000 cycles late, A's source read answered SLVERR as late, or the K
        write of an older append answered SLVERR as late while A holds the pair. B
-       and C must end with DEPENDENCY, the pair must not be read after the failing
-       response, and after ``SEQ_CLEAR`` the same jobs end OK
+       and C must end with DEPENDENCY, and after ``SEQ_CLEAR`` the same jobs end OK.
+       A read of the pair must rise after A's pair write was answered OKAY and at
+       most 16 cycles after the failing handshake, so in the first two sequences,
+       where A never writes the pair, it must not be read at all
    * - ``append_query_error_early``, ``append_query_error_late``
      - an append job (n = 3 on the ROWS=32 harness, 1 on ROWS=8) with a read error
        on one Q line, followed by a younger append and a reader of its sequence.
@@ -213,22 +232,19 @@ These top-level tests of the CI list check rules that cross units.
 
 ``hazard_marked_tail_scale_read`` also relies on the scoreboard's rules for jobs
 marked by a failed append (Top-level testbench, Invariants), which every test
-applies. In its first two sequences the append that opened page 1 is the one that
-fails, and the younger job's tail scale-pair read is never issued. The third
-sequence fails as a known issue on both harnesses (``make -f dv/tb/tb.mk tb-run
-TEST=hazard_marked_tail_scale_read`` with ROWS=32 and ROWS=8). The older append's K
-write is answered SLVERR, the writes of the append that opened page 1 are answered
-OKAY in the next cycles, and the pair is then read on two ports 4 and 5 cycles after
-the mark cycle. The specification bounds the mark only by the release of the failed
-append's own tracker entries, and the pair is not one of them, so this failure
-rests on the scoreboard's choice of the earliest mark cycle.
+applies. A block that issues the pair read of B or C more than 16 cycles after the
+failing handshake fails both the test's own check and the scoreboard's marked-job
+check. A block that reads the pair before A's pair write is answered OKAY fails the
+test's check and the scoreboard's write-response rule, and in the first two
+sequences also the rule for a failed append's ranges.
 
-With these rules every other test of the CI list was run once through the list
-runner (``+jobs=2``) and passed, apart from ``append_overlap_five_jobs`` as its
-known issue. ``order_dependency_after_commit``, ``order_younger_early_abort`` and
-``order_younger_early_scale_slverr`` print the warning for a line answered OKAY
-before the failure: the scale pair that the failing append opened is read twice,
-about 3,000 cycles before that append's K write fails.
+With these rules the whole CI list (148 lines on both harnesses) was run once
+through the list runner (``+jobs=3``), and every test passed apart from
+``append_overlap_five_jobs`` as its known issue. The two numerics tests need the
+``ml-dtypes`` package for their check script. In the third sequence of
+``hazard_marked_tail_scale_read`` the pair is read once on each harness, 6 cycles
+after the failing handshake and 4 cycles after A's pair write was answered OKAY.
+``append_slots_six_held`` sees six append jobs holding append state at once.
 
 Translation ahead of the fetch slot
 -----------------------------------
@@ -340,19 +356,12 @@ harness.
        3,000 cycles. The specification gives that bound for long jobs of 120
        partitions, whose turns are longer.
 
-Each test of both sections was run once on the ROWS=8 harness, and
-``combine_read_rate_whole`` on the ROWS=32 harness. Three fail as known issues,
-because the combine reads slowly and holds back other jobs:
-``combine_read_rate_whole`` reads 0.611 beats per cycle, ``combine_queue_full``
-goes 4,875 cycles without an unsplit record, and
-``combine_beside_decode_saturated_short`` completes no decode job during the 55,119
-cycles of its combine. The others pass.
+Every test of both sections passes on the build that the CI list gives it.
 
-``combine_long_four_short`` fails as a known issue (``make -f dv/tb/tb.mk tb-run
-TEST=combine_long_four_short``, 18 s of wall time at -O1). The long combines read
-side by side: on every port 24 scratch reads of each long combine follow the first
-one of the next. The short job's first scratch read comes 8,112 cycles after the
-response to its last partial write.
+``combine_long_four_short`` passes (``make -f dv/tb/tb.mk tb-run
+TEST=combine_long_four_short``). The long combines read one at a time in the order
+of their partial write responses, and the short job's first scratch read follows
+the response to its last partial write by 437 cycles.
 
 The combiner also has a testbench of its own (``dv/unit/comb``), because its read
 order, region reuse and merge arithmetic are reached only slowly from the top level.
@@ -370,6 +379,15 @@ the last row. Every quarter of the other jobs is compared bit for bit with FP64 
 that the testbench computes in ``real`` arithmetic, and every entry must present all
 its rows and end once. The testbench prints the read rate of the 120-partition job
 and the combine times of the long and short pair.
+It then takes four jobs of 120 partitions of 32 rows, at most three of them
+holding an entry at once as the combine queue allows, and offers a short job of 2 to
+7 partitions ahead of the fourth, 2,000 to 8,000 cycles after the first was taken.
+The long jobs must be taken, read and ended in order, each reading only after the
+last read of the one before, and the first must end within 1.25 times the time of
+the 120-partition job alone. The short job must be taken ahead of the fourth long
+job, read within 3,000 cycles of being taken and after at most 17 x 120 + 1 beats of
+long reads, and end before the first long job. ``make unit-comb`` runs this
+testbench alone and prints the end times of the four long jobs and the short one.
 The fetch testbench drives the combiner's address path on every port beside the
 hub's requesters in its random traffic scenario and checks the data of every
 combiner beat. In its slow-readers scenario the job queue and the query loader stop

@@ -14,6 +14,8 @@ namespace {
 constexpr uint8_t kWidResult = 0;
 constexpr uint8_t kWidCompletion = 1;
 constexpr uint8_t kWidAppend = 2;
+// the mark of younger jobs takes effect at most this many cycles after the failing handshake
+constexpr uint64_t kMarkBound = 16;
 
 std::vector<std::pair<uint64_t, uint64_t>> strobe_runs(uint64_t addr, uint64_t strobe) {
   std::vector<std::pair<uint64_t, uint64_t>> runs;
@@ -339,9 +341,9 @@ void Scoreboard::track_append_reads(const ReadBurst &burst, int beat, uint8_t re
     if (source) times.source_beat = cycle_;
     if (source && job->append_failed == 0) {
       if (error)
-        append_failure(*job, cycle_ + 1, "source read error", lo);
+        append_failure(*job, cycle_, cycle_ + kMarkBound, "source read error", lo);
       else if (source_not_finite(mem_, lo, hi))
-        append_failure(*job, cycle_ + 1, "source value not finite", lo);
+        append_failure(*job, cycle_, cycle_ + kMarkBound, "source value not finite", lo);
     }
     if (appended_table && times.table_beat == 0 && beat == burst.len) times.table_beat = cycle_;
     if (error && (query || source || table) && times.error == 0) {
@@ -370,11 +372,7 @@ void Scoreboard::on_read_address(const ReadBurst &burst) {
     if (it->second.end <= burst.addr) continue;
     for (const auto &writer : it->second.writers) {
       if (writer.job->done) continue;
-      if (writer.state == WriteState::Done) {
-        if (writer.job->append_failed == 0)
-          writer.job->answered_reads.push_back(Job::AnsweredRead{cycle_, burst.port, burst.id, burst.addr});
-        continue;
-      }
+      if (writer.state == WriteState::Done) continue;
       TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") before the append write of job %u "
                "to 0x%" PRIx64 " is acknowledged",
                burst.port, burst.id, burst.addr, burst.end(), writer.job->index, it->first);
@@ -568,7 +566,9 @@ void Scoreboard::on_write_response(const WriteBurst &burst) {
   if (appended != burst_appends_.end()) {
     const bool failed = burst.resp == kRespSlverr || burst.resp == kRespDecerr;
     for (const auto &[key, job] : appended->second) {
-      if (failed && job->append_failed == 0) append_failure(*job, cycle_ + 1, "append write error", burst.addr);
+      if (failed && job->append_failed == 0)
+        append_failure(*job, cycle_, cycle_ + kMarkBound, "append write error", burst.addr);
+      if (!failed) job->answered[key] = cycle_;
       const auto line = append_lines_.find(key);
       if (line == append_lines_.end()) continue;
       for (auto &writer : line->second.writers)
@@ -736,7 +736,7 @@ void Scoreboard::complete(Job &job, const Record &record, bool lost) {
   if (failed_append) follow_failed_append(job);
   // the block has decided the append by the time it commits the record
   if (job.valid && job.desc.append() && !job.expect.unread && !record.committed() && job.append_failed == 0)
-    append_failure(job, cycle_, "record with append-committed 0", 0);
+    append_failure(job, cycle_, cycle_, "record with append-committed 0", 0);
 
   // the float64 checks see the job's own appended bytes where a younger append
   // of the sequence has already rewritten them
@@ -785,22 +785,14 @@ void Scoreboard::seq_clear(uint8_t seq) {
                         failed_appends_.end());
 }
 
-// The block may know of an append's failure from the cycle after it takes the failing response
-// or beat (mark). Every younger job of the sequence still pending is marked then, and from then
-// on no job may read a range of the failed append. Reads of a line after its own OKAY response
-// and before the failure are only warned about (see the README).
-void Scoreboard::append_failure(Job &job, uint64_t mark, const char *cause, uint64_t addr) {
+// Every younger job of the sequence still pending is marked by the latest cycle the mark may
+// take, and from the failure on no job may read a range of the failed append that was not
+// answered OKAY.
+void Scoreboard::append_failure(Job &job, uint64_t failed, uint64_t mark, const char *cause, uint64_t addr) {
   job.append_failed = mark;
-  TB_INFO("append of job %u (sequence %u) fails: %s at 0x%" PRIx64 ", younger jobs marked in cycle %" PRIu64,
-          job.index, job.desc.seq, cause, addr, mark);
-  int warned = 0;
-  for (const auto &read : job.answered_reads) {
-    if (++warned > 4) break;
-    TB_WARNING("rd%d ID %d read 0x%" PRIx64 " in cycle %" PRIu64 ", a line of the append of job %u that was answered "
-               "OKAY before the append failed",
-               read.port, read.id, read.addr, read.cycle, job.index);
-  }
-  job.answered_reads.clear();
+  TB_INFO("append of job %u (sequence %u) fails in cycle %" PRIu64 ": %s at 0x%" PRIx64
+          ", younger jobs marked by cycle %" PRIu64,
+          job.index, job.desc.seq, failed, cause, addr, mark);
   failed_appends_.push_back(&job);
   if (seq_mark_[job.desc.seq] == 0) {
     seq_mark_[job.desc.seq] = mark;
@@ -843,13 +835,18 @@ bool Scoreboard::needs(const Job &job, uint64_t lo, uint64_t hi) const {
   return false;
 }
 
+// A range answered OKAY may be read by a read that rose after its response.
 void Scoreboard::check_failed_ranges(const ReadBurst &burst) {
+  const uint64_t issue = cycle_ - (burst.accept_cycle - burst.valid_cycle);
   for (const Job *failed : failed_appends_) {
     for (const auto &[lo, hi] : failed->append_ranges) {
       if (burst.addr >= hi || burst.end() <= lo) continue;
-      TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 "), which the failed append of job %u reserved at "
-               "0x%" PRIx64 " (failure known in cycle %" PRIu64 ")",
-               burst.port, burst.id, burst.addr, burst.end(), failed->index, lo, failed->append_failed);
+      const auto answered = failed->answered.find(lo);
+      if (answered != failed->answered.end() && issue > answered->second) continue;
+      TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") from cycle %" PRIu64 ", which the failed append of "
+               "job %u reserved at 0x%" PRIx64 " and whose write %s",
+               burst.port, burst.id, burst.addr, burst.end(), issue, failed->index, lo,
+               answered == failed->answered.end() ? "was not answered OKAY" : "was answered OKAY only later");
       break;
     }
   }

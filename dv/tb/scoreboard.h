@@ -65,18 +65,12 @@ struct Job {
   };
   AppendTimes times;
 
-  // Marks by a failed append. A job is marked by the earliest cycle in which the block may know
-  // that an older append of its sequence failed, and issues no read after that cycle.
+  // Marks by a failed append. A job is marked by the latest cycle in which the mark may take
+  // effect, and issues no read after that cycle.
   uint64_t marked = 0;               // 0: not marked
   uint16_t marked_by = 0;
   uint64_t append_failed = 0;        // mark cycle of its own failed append, 0: not known to fail
-  struct AnsweredRead {
-    uint64_t cycle;
-    int port;
-    uint8_t id;
-    uint64_t addr;
-  };
-  std::vector<AnsweredRead> answered_reads;   // reads of its appended lines after their OKAY response
+  std::map<uint64_t, uint64_t> answered;   // cycle of the OKAY response of each appended line and pair
 
   bool done = false;
   bool discarded = false;
@@ -215,7 +209,7 @@ class Scoreboard : public AxiObserver {
   void drop_append_writer(Job &job);
   Job *claim_append_write(uint64_t lo, uint64_t hi, uint64_t burst_serial);
   bool rewritten_later(const Job &job, uint64_t addr) const;
-  void append_failure(Job &job, uint64_t mark, const char *cause, uint64_t addr);
+  void append_failure(Job &job, uint64_t failed, uint64_t mark, const char *cause, uint64_t addr);
   bool needs(const Job &job, uint64_t lo, uint64_t hi) const;
   void check_failed_ranges(const ReadBurst &burst);
   void check_marked_read(const ReadBurst &burst);

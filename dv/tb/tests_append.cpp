@@ -560,4 +560,57 @@ TB_TEST(reset_mid_traffic_appends, 0x5EED0511, 32) {
   env.finish();
 }
 
+// The failing append ends at position 48, the first of page 3, with n = 2 on the ROWS=32
+// harness and 1 on ROWS=8. The entry of page 3 has the invalid bit (sequence 1) or lies past
+// the pool (sequence 2). The younger jobs use pages 0 to 2 only, so that they cannot fault on
+// their own table entries before the mark.
+TB_TEST(append_table_fault_appended_position, 0x5EED0514, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  env.start();
+  const int n = std::min(2, Bench::rows() / 8);
+  const uint32_t length = 49 - n;
+  const uint32_t bad_entries[] = {0x80000000u, env.work.layout.pool_pages};
+  for (uint8_t s = 1; s <= 2; s++) {
+    Sequence &sequence = env.work.sequence(s, length, 80);
+    bench.poke32(sequence.table + 4 * 3, bad_entries[s - 1]);
+    bench.sw.submit(env.work.job(s, 0, 49, n, true), expect_append_failed(kTableFault));
+    bench.sw.submit(env.work.job(s, 0, 48, 1, true), expect_dependency(true));
+    bench.sw.submit(env.work.job(s, 0, 48, 1, false), expect_dependency(true));
+  }
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+
+  // page 2 holds the failing append's first position (n = 2) and the younger rewrite's
+  for (uint8_t s = 1; s <= 2; s++) {
+    const Sequence &sequence = env.work.seq(s);
+    uint64_t written = 0;
+    for (uint32_t pos = 32; pos < 48; pos++)
+      for (bool value : {false, true}) {
+        const uint64_t line = env.work.token_addr(sequence, 0, pos, value);
+        written += append_writes_in(bench, line, line + kTokenBytes);
+      }
+    const uint64_t pair = env.work.scale_addr(env.work.k_page(sequence, 0, 47));
+    written += append_writes_in(bench, pair, pair + 8);
+    TB_CHECK(written == 0, "sequence %u: %" PRIu64 " writes to page 2 by appends that failed", s, written);
+    check_seq_failed(bench, s, true);
+  }
+
+  // held while the flag is set, then retried with the entries repaired
+  bench.sw.run(env.work.job(1, 0, 47, 1, false), expect_dependency());
+  bench.sw.wait_done(kJobTimeout);
+  for (uint8_t s = 1; s <= 2; s++) {
+    Sequence &sequence = env.work.seq(s);
+    bench.sw.seq_clear(s);
+    bench.poke32(sequence.table + 4 * 3, sequence.entries[3]);
+    sequence.length = length;
+    bench.sw.submit(env.work.job(s, 0, 49, n, true), expect_append_ok());
+    bench.sw.submit(env.work.job(s, 0, 50, 1, true), expect_append_ok());
+    bench.sw.submit(env.work.job(s, 0, 50, n, false), expect_ok());
+  }
+  bench.sw.doorbell();
+  bench.sw.wait_done(kJobTimeout);
+  env.finish();
+}
+
 }  // namespace tb

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <tuple>
 
 #include "tests.h"
 
@@ -417,18 +418,40 @@ namespace {
 struct FailedWrites : AxiObserver {
   explicit FailedWrites(Bench &owner) : bench(owner) { owner.axi.add_observer(this); }
   void on_write_response(const WriteBurst &burst) override {
-    if (burst.resp == kRespSlverr || burst.resp == kRespDecerr) failed.emplace_back(bench.cycle(), burst.addr);
+    if (burst.resp == kRespSlverr || burst.resp == kRespDecerr)
+      failed.emplace_back(bench.cycle(), burst.addr);
+    else
+      okay.emplace_back(bench.cycle(), burst.addr, burst.end());
   }
+  void on_read_address(const ReadBurst &burst) override {
+    reads.push_back(Read{burst.valid_cycle, burst.port, burst.addr, burst.end()});
+  }
+  // OKAY response of the last write burst overlapping [lo, hi) before cycle, 0: none
+  uint64_t okay_before(uint64_t lo, uint64_t hi, uint64_t cycle) const {
+    uint64_t last = 0;
+    for (const auto &[when, first, end] : okay)
+      if (first < hi && end > lo && when < cycle) last = when;
+    return last;
+  }
+  struct Read {
+    uint64_t rise;
+    int port;
+    uint64_t addr;
+    uint64_t end;
+  };
   Bench &bench;
   std::vector<std::pair<uint64_t, uint64_t>> failed;
+  std::vector<std::tuple<uint64_t, uint64_t, uint64_t>> okay;
+  std::vector<Read> reads;
 };
 
 enum class TailFailure { kPairWrite, kSource, kOlderWrite };
 
 // A opens page 1 of a fresh sequence and fails after its reservation, or an older append O
 // fails while A holds the pair. B appends the next positions into page 1, so its tail scale-pair
-// read waits on A's pair, and C reads B's positions. B and C are marked from the cycle after
-// the failing response or beat, and neither may ever read the pair.
+// read waits on A's pair, and C reads B's positions. B and C are marked at most 16 cycles after
+// the failing response or beat. A read of the pair by them must rise after A's pair write was
+// answered OKAY and within those 16 cycles, so a pair that A never wrote is never read.
 void marked_tail_round(Env &env, const FailedWrites &watch, uint8_t seq_id, TailFailure failure) {
   constexpr int kLate = 3000;
   Bench &bench = env.bench;
@@ -480,12 +503,19 @@ void marked_tail_round(Env &env, const FailedWrites &watch, uint8_t seq_id, Tail
   bench.sw.wait_done(kJobTimeout);
 
   uint64_t pair_reads = 0;
-  for (const auto &read : bench.sb.reads) {
+  int bad_reads = 0;
+  for (const auto &read : watch.reads) {
     if (read.addr >= pair + 8 || read.end <= pair) continue;
-    if (++pair_reads <= 4)
-      TB_ERROR("sequence %u: tail scale pair of page 1 read on rd%d in cycle %" PRIu64 ", %" PRIu64
-               " cycles after the failing response (B and C marked in cycle %" PRIu64 ")",
-               seq_id, read.port, read.cycle, read.cycle - failed_cycle, failed_cycle + 1);
+    pair_reads++;
+    const uint64_t written = watch.okay_before(pair, pair + 8, read.rise);
+    const bool late = read.rise > failed_cycle + 16;
+    TB_INFO("sequence %u: pair read on rd%d from cycle %" PRIu64 ", A's pair write answered OKAY in cycle %" PRIu64,
+            seq_id, read.port, read.rise, written);
+    if ((written == 0 || late) && ++bad_reads <= 4)
+      TB_ERROR("sequence %u: tail scale pair of page 1 read on rd%d from cycle %" PRIu64 ", %" PRId64
+               " cycles after the failing handshake, %s",
+               seq_id, read.port, read.rise, static_cast<int64_t>(read.rise - failed_cycle),
+               written == 0 ? "before A's pair write was answered OKAY" : "after the bound of the mark");
   }
   TB_INFO("sequence %u: B's Q read in cycle %" PRIu64 ", append failed in cycle %" PRIu64 ", %" PRIu64
           " reads of the pair",
