@@ -287,12 +287,6 @@ The failing tests below are also listed, each with its reason, in
   are not decided. ROWS=32 seed 16 takes longer than the one-hour limit of
   `make soak` on a loaded machine, which then reports it killed and undecided (Test
   plan, Soak runs).
-- A tail scale-pair read of the append path (requester 5 of the metadata hub) that
-  the write tracker holds is issued even after an older failed append of the
-  sequence has marked its job, because the hub exempts that requester from every
-  kill, so it can read a range that the failed append reserved, which the Interface
-  specification (Appends) rules out. It was found by reading the RTL, no test shows
-  it, and the harness does not check for it (Microarchitecture, Kills and reset).
 - The specification does not say whether `bready` is asserted in every cycle. The
   harness counts every low `bready` cycle after reset as a warning, and in the CI
   list `bready` is never low while `bvalid` is high (Test plan, Channel waits).
