@@ -699,7 +699,7 @@ same job if the job opened that page.
 Quantization of one token's K (or V) values x_0 to x_127 with page scale S:
 
 * scale of an opened page: ``S = RNE_fp32(amax / 448)`` where amax is the largest
-  |x_d|, computed exactly and rounded once; an S below 2^-126 (including 0) is
+  magnitude of x_d, computed exactly and rounded once; an S below 2^-126 (including 0) is
   replaced by 2^-126;
 * ``R = RNE_fp32(1 / S)``, rounded once;
 * each element: y = x_d * R exactly, then rounded to E4M3 with round to nearest
