@@ -198,20 +198,17 @@ more than the limit.
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
-tracker) add up to 31,241,315 cells, 3,576,848 um\ :sup:`2` and 227 macros. Only the
+tracker) add up to 31,416,208 cells, 3,599,014 um\ :sup:`2` and 235 macros. Only the
 top-level write arbiter (2,198 cells in the 2-row top) is left out of that sum.
 
 Write-back unit
 ---------------
 
-``make synth-wb`` meets the 3.0 ns clock with +0.99 ns of worst slack and no failing
-endpoint. The build has 941,218 cells, 135,338.8 um\ :sup:`2` and 67 macros, and it
-takes 1 hour 35 minutes at a peak of 3.2 GB. Its worst path runs inside the
-combiner's region buffer from one bit of the read index through the read decision
-to another bit of it. One gate on it drives 33 loads without a buffer and takes
-1.04 ns. The converter's flush of values below 2\ :sup:`-1022` to +0 (a compare and
-a select on the converter's second stage) is not in this build, which was measured
-on an earlier RTL and not retaken.
+``make synth-wb`` meets the 3.0 ns clock with +0.97 ns of worst slack and no failing
+endpoint. The build has 950,293 cells, 136,322.4 um\ :sup:`2` and 67 macros. The
+divider (483,687 cells) and the combiner's merge (230,964 cells) are the largest
+parts. Its worst path runs inside the combiner's region buffer from one bit of the
+read index through the read decision to another bit of it.
 
 The head of the combiner's request order is held in registers with a one-hot region
 select, and the end of a burst releases its region from a register in the next

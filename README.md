@@ -135,7 +135,7 @@ path with negative slack. Only setup is checked before placement.
 | score array `bza_score`, 32 rows, rows boxed | 11,082 + 32 rows = 5,682,314 | 675,124 | 0 | +1.68 ns | `make synth-score` |
 | query loader `bza_qload`, 32 rows | 11,893 | 5,908 | 16 | +1.66 ns | `make synth-qload` |
 | online softmax `bza_softmax`, 32 rows | 1,399,400 | 163,312 | 0 | +1.65 ns | `make synth-softmax` |
-| write-back `bza_wb`, 32 rows, on an earlier RTL without the converter's flush of values below 2^-1022, not retaken | 941,218 | 135,339 | 67 | +0.99 ns | `make synth-wb` |
+| write-back `bza_wb`, 32 rows | 950,293 | 136,322 | 67 | +0.97 ns | `make synth-wb` |
 | fetch `bza_fetch` | 161,536 | 57,467 | 128 | +0.81 ns | `make synth-fetch` |
 | front `bza_front` | 99,134 | 12,406 | 0 | +0.92 ns | `make synth-front` |
 | scheduler `bza_sched` | 75,537 | 9,765 | 0 | +1.32 ns | `make synth-sched` |
@@ -144,7 +144,7 @@ path with negative slack. Only setup is checked before placement.
 | write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
 | top `bza_top`, 2 rows, rows boxed, on an earlier RTL, not retaken | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
 | top `bza_top`, 2 rows, flat, on an earlier RTL, not retaken | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
-| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,241,315 | 3,576,848 | 227 | | sum of the unit rows above |
+| every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,416,208 | 3,599,014 | 235 | | sum of the unit rows above |
 
 The top has not been synthesized at 32 rows (see Known issues). The largest top
 synthesized is at 2 rows, boxed and flat, and the PV and score arrays are timed at
@@ -290,9 +290,6 @@ The failing tests below are also listed, each with its reason, in
 - The specification does not say whether `bready` is asserted in every cycle. The
   harness counts every low `bready` cycle after reset as a warning, and in the CI
   list `bready` is never low while `bvalid` is high (Test plan, Channel waits).
-- The write-back unit has not been synthesized with the converter's flush of values
-  below 2^-1022 to +0, so its +0.99 ns is that of the earlier RTL (Synthesis,
-  Write-back unit).
 - The top has not been synthesized at 32 rows. `make synth-top-boxed SYNTH_ROWS=32`
   needs more than the 9 GB that a build may take on this machine, because Yosys
   holds 7.3 GB from technology mapping on and one ABC run of a 32-lane softmax
