@@ -76,7 +76,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list, both builds | 140 of 141 pass, `append_overlap_five_jobs` fails as a known issue | all pass | `make test` |
+| top-level tests, CI list, both builds | 147 of 148 lines pass, `append_overlap_five_jobs` fails as a known issue | all pass | `make test` |
 | unit testbenches | 11 of 11 pass. The throughput scenarios of `tb_fetch` read 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens | all pass, with floors of 0.95, 0.85 and 0.90 | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines) | 54 lines decided, all pass (the 40 ROWS=8 lines and ROWS=32 seeds 1 to 14). ROWS=32 seeds 15 to 40 not decided | all 80 pass | `make soak` |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
@@ -96,16 +96,20 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 256 jobs of 128 tokens, n = 4, whole-burst returns, ROWS=32 build | 0.608 tokens per cycle | 0.75 | `perf_short_jobs_n4_whole` in `make perf` |
 | 64 jobs of 128 tokens, n = 4, ROWS=32 build | 0.568 tokens per cycle | 0.75 | `perf_short_jobs_n4_64` in `make perf` |
 | four 128-token append jobs in the fetch path at once, every bypass slot freed before its job ends | 4 jobs, 16 of 16 slots freed early | 4 jobs, every slot | `append_slots_recycled` in `make test` |
-| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.750 beats per cycle with interleaved returns, 1.811 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
-| the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.778 beats per cycle interleaved (seed 1), 1.875 and 1.881 whole-burst (seeds 7 and 3) | 1.5 | `make unit-comb`, `tb_comb +whole` |
-| a combine of 2 partitions and 8 rows started beside one of 60 partitions and 32 rows, combiner's testbench | 1,092 cycles against 19,249 for the long combine (seed 1), 1,045 and 1,030 whole-burst (seeds 7 and 3) | ends first, in under a quarter of the long combine's time | `make unit-comb`, `tb_comb +whole` |
-| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.970 beats per cycle, batch KV reads meanwhile at 0.603 tokens per cycle, 59 batch records during the combine, longest stretch without one 2,627 cycles | progress | `combine_beside_decode_short` in `make test` |
+| append jobs whose write responses are held back 1,500 cycles, most holding append slots at once | 6 of the 6 slots taken in 43.0% of the cycles | correct records and data | `append_slots_six_held` in `make test` |
+| combine read rate, one job of 120 partitions of 32 rows, no other job | 1.746 beats per cycle with interleaved returns, 1.816 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
+| the same in the combiner's testbench, port models of 50 to 167 cycles, addresses taken in 80% and beats in 90% of cycles | 1.780 beats per cycle (seed 1) | 1.5 | `make unit-comb` |
+| a combine of 2 partitions and 8 rows started beside one of 60 partitions and 32 rows, combiner's testbench | 1,103 cycles against 19,341 for the long combine (seed 1) | ends first, in under a quarter of the long combine's time | `make unit-comb` |
+| four combines of 120 partitions and 32 rows, then a short one of 6 partitions, combiner's testbench | long combines end in order after 37,193, 74,982, 111,702 and 148,389 cycles; the short one reads after 864 beats of long reads | long combines one at a time, short one within one turn (2,041 beats) | `make unit-comb` |
+| four long combines and a short split job behind them, top level | short job's first scratch read 437 cycles after its last partial write response | 3,000 cycles (specification) | `combine_long_four_short` in `make test` |
+| a 32-row combine beside back-to-back n = 4 append jobs that keep the metadata hub busy | 1.135 beats per cycle, longest stretch without a scratch beat 79 cycles | progress | `hub_saturated_beside_long_combine` in `make test` |
+| a batch of 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.975 beats per cycle, batch KV reads meanwhile at 0.608 tokens per cycle, 59 batch records during the combine, longest stretch without one 2,391 cycles | progress | `combine_beside_decode_short` in `make test` |
 | decode batch beside a job of 120 partitions and 32 rows that combines | 0.703 tokens per cycle beside the combine against 0.774 alone (90.8%), 9 batch records during the combine, longest stretch without one 13,355 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
 | mutants M01 to M36, 32 rows (M15 and M22 to M24 left the table because their lines are gone) | 29 killed (M11 by `unit-qload`, M18 by the hub checker's round-robin assertion), 3 proved equivalent by eqy (M13, M25, M27), none waived | at most 2 waived in the whole table | `make mutants` |
-| line and branch coverage of `rtl/`, ROWS=8 and ROWS=32 builds | lines 99.9% (1365 of 1367), branches 99.3% (1611 of 1622), 34 of 34 cover points | 90%, every cover point | `make coverage` |
+| line and branch coverage of `rtl/`, ROWS=8 and ROWS=32 builds | lines 99.9% (1387 of 1389), branches 99.3% (1641 of 1652), 34 of 34 cover points | 90%, every cover point | `make coverage` |
 
 The throughput runs use the memory model of the Interface specification (latency
 50 to 167 cycles, RVALID withheld in 10% of cycles on each port), with the append
@@ -259,12 +263,12 @@ and test, and counts only if the test passes.
 
 | `.ci/run` on a fresh clone, empty `HOME` | Wall time | Limit |
 |---|---|---|
-| 8 cores | 19 min 37 s | 30 min |
-| two cores (`taskset -c 0,1`, `JOBS=2`) | 58 min 22 s | 90 min |
+| 8 cores, present RTL and tests, with soak, perf and layout runs on the same machine | 28 min 37 s | 30 min |
+| two cores (`taskset -c 0,1`, `JOBS=2`), earlier RTL, not retaken | 58 min 22 s | 90 min |
 
-Both times are those of the last clean run, on an earlier RTL that holds every
-combine test of the present list. The combine tests at ROWS=32 take 5 to 7 minutes
-each.
+The two-core time was taken on an earlier RTL that holds every combine test of the
+present list except `combine_long_four_short` and `hub_saturated_beside_long_combine`.
+The combine tests at ROWS=32 take 5 to 8 minutes each.
 
 ## Known issues
 
