@@ -560,11 +560,9 @@ processes at a time (half of ``JOBS`` unless given). It is not part of CI. Each 
 workload from its seed and is checked by the reference model and the scoreboards
 of ``dv/tb``, as every other top-level test is, and by the counters at its end.
 Every run has the one-hour limit of ``make soak`` except ``soak_random`` seed 16 on
-the ROWS=32 build, whose line sets 7,200 s because its workload took 4,533 s and
-4,907 s on a loaded machine. The cycle limits inside the test are the same for every
-seed. The 40 ROWS=8 lines were run once through the list runner with the
-scoreboard's rules for marked jobs, and all passed. They took the mark from a write
-error 4 times, from a source beat 5 times and from a record 153 times.
+the ROWS=32 build, whose line sets 7,200 s because its workload can take over an
+hour on a loaded machine. The cycle limits inside the test are the same for every
+seed.
 
 .. list-table:: What one soak run draws
    :header-rows: 1
