@@ -1563,8 +1563,8 @@ describes it.
      - ``perf_decode_batch_n1``, ``perf_decode_batch_n1_whole``
    * - decode batch, 64 sequences, 1K to 32K, n = 4
      - ROWS=32
-     - 0.754
-     - 0.805, measured on an earlier RTL, not retaken
+     - 0.755
+     - 0.821
      - 0.90
      - ``perf_decode_batch_n4``, ``perf_decode_batch_n4_whole``
    * - 256 back-to-back 128-token jobs, n = 1
@@ -1593,61 +1593,75 @@ low).
 
 .. list-table:: R-channel cycles and idle cycles by state, decode batch
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 32 17 17 17 17
 
    * - Cycles
      - n = 1
      - n = 1, whole bursts
      - n = 4
+     - n = 4, whole bursts
    * - KV beat
      - 77.2%
      - 84.8%
-     - 75.4%
+     - 75.5%
+     - 82.1%
    * - metadata beat
      - 2.2%
      - 2.4%
      - 4.7%
+     - 5.1%
    * - RVALID withheld by the memory model
      - 8.8%
      - 9.7%
      - 8.9%
+     - 9.7%
    * - idle
      - 11.8%
      - 3.1%
-     - 11.0%
+     - 10.9%
+     - 3.1%
    * - idle, 0 issuing
      - 84,907
      - 22,489
-     - 74,795
+     - 73,552
+     - 20,102
    * - idle, 1 no slot
      - 577,813
      - 129,241
-     - 506,002
+     - 501,882
+     - 110,852
    * - idle, 2 meta limit
      - 6,252
      - 5,158
-     - 10,882
+     - 10,613
+     - 10,139
    * - idle, 3 no block
      - 326
      - 308
-     - 277
+     - 279
+     - 259
    * - idle, 4 scale wait
      - 0
      - 44
      - 9
+     - 36
    * - idle, 5 credit
      - 616
      - 38
-     - 1,414
+     - 1,271
+     - 1,217
    * - idle, 6 no partition
      - 6,076
      - 5,849
-     - 12,292
+     - 13,119
+     - 12,114
    * - idle, 8 no grant
      - 8
      - 8
      - 8
+     - 8
    * - idle, 9 queue full
+     - 0
      - 0
      - 0
      - 0
@@ -1771,10 +1785,10 @@ each burst completes several transfer times after its first beat and a block hol
 its slots longer than with whole bursts. All 16 metadata IDs are busy in 0.0% of the
 cycles, so the hub does not limit the batch.
 
-At n = 4 the batch reads 0.754 tokens per cycle with interleaved returns, and 84% of
-its idle cycles are in state 1. Its metadata reads take 4.7% of the R-channel cycles
-and all 16 IDs are busy in 0.2% of its cycles, so the hub does not limit it either.
-The whole-burst rate of 0.805 was measured on an earlier RTL and not retaken.
+At n = 4 the batch reads 0.755 tokens per cycle with interleaved returns and 0.821
+with whole bursts, and 84% and 72% of its idle cycles are in state 1. Its metadata
+reads take 4.7% and 5.1% of the R-channel cycles, and all 16 IDs are busy in 0.2%
+and 5.7% of its cycles, so the hub does not limit it either.
 
 128-token jobs
 ^^^^^^^^^^^^^^

@@ -88,8 +88,8 @@ ring    | job queue   |<--end---|           |            | walker     |
 | row maximum moving mid-page | 3,681 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
 | decode batch, 64 sequences, 1K to 32K, n = 1, ROWS=8 build | 0.772 tokens per cycle | 0.90 | `perf_decode_batch_n1` in `make perf` |
 | decode batch, n = 1, whole-burst returns, ROWS=8 build | 0.848 tokens per cycle | 0.90 | `perf_decode_batch_n1_whole` in `make perf` |
-| decode batch, n = 4, ROWS=32 build | 0.754 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
-| decode batch, n = 4, whole-burst returns, ROWS=32 build | 0.805 tokens per cycle, measured on an earlier RTL, not retaken | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
+| decode batch, n = 4, ROWS=32 build | 0.755 tokens per cycle | 0.90 | `perf_decode_batch_n4` in `make perf` |
+| decode batch, n = 4, whole-burst returns, ROWS=32 build | 0.821 tokens per cycle | 0.90 | `perf_decode_batch_n4_whole` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, ROWS=8 build | 0.723 tokens per cycle | 0.75 | `perf_short_jobs_n1` in `make perf` |
 | 256 jobs of 128 tokens, n = 1, whole-burst returns, ROWS=8 build | 0.760 tokens per cycle | 0.75 | `perf_short_jobs_n1_whole` in `make perf` |
 | 256 jobs of 128 tokens, n = 4, ROWS=32 build | 0.592 tokens per cycle | 0.75 | `perf_short_jobs_n4` in `make perf` |
