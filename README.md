@@ -275,13 +275,14 @@ The combine tests at ROWS=32 take 5 to 8 minutes each.
 The failing tests below are also listed, each with its reason, in
 `dv/tests/cases/known_issues.list`.
 
-- The read rate misses both targets. The decode batch reads 0.773 tokens per cycle
-  against 0.90 (0.849 with whole-burst returns, 0.754 at n = 4), held by the reorder
-  slots against in-order consumption, and 0.90 is the whole port supply that the
-  R-channel stalls leave. The 128-token jobs read 0.732 against 0.75 (0.748 with
-  whole-burst returns), held by the reorder slots and the four append slots, and at
-  n = 4 they read 0.590 and 0.611 under a ceiling of 0.67 set by their Q and
-  metadata reads (Microarchitecture, Performance).
+- The decode batch misses the 0.90 target: it reads 0.772 tokens per cycle (0.848
+  with whole-burst returns, 0.755 and 0.821 at n = 4), held by the reorder slots
+  against in-order consumption, and 0.90 is the whole port supply that the
+  R-channel stalls leave. The 128-token jobs meet 0.75 only with whole-burst
+  returns at n = 1 (0.760). With interleaved returns they read 0.723, held by the
+  reorder slots and the four partitions of the fetch path, and at n = 4 they read
+  0.592 and 0.608 under a ceiling of 0.67 set by their Q and metadata reads
+  (Microarchitecture, Performance).
 - `append_overlap_five_jobs` fails. At most four 128-token append jobs have their
   source read before the first of them writes output, because a fifth job enters
   the fetch path only when the first leaves it, and its block-table read and
