@@ -559,9 +559,9 @@ found.
        cycle at 680 cycles, not 0.753). The block queue needs 28 entries, not one
        per reorder slot.
      - low
-     - The Performance section and the README carry the reruns of the branch,
-       including the n = 4 decode batch (0.754), and the append-slot bounds of the
-       hub runs are restated with 127 tokens per job. A memory block holds a
+     - The Performance section and the README give every rate as measured on the
+       present RTL, and the append-slot bound is worked with 127 tokens per job
+       (``BYPASS_JOBS`` x 127 / slot lifetime). A memory block holds a
        reorder slot on both ports of its pair, so at most 16 are queued, and each
        of the four partitions in the fetch path adds at most three records
        without a slot (two bypass records and a closing record), 28 entries in
