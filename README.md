@@ -311,6 +311,19 @@ The failing tests below are also listed, each with its reason, in
   runs), which is not itself proved. The simulation assertions take the longest
   hold seen as their bound, so an entry or slot that is never freed is caught by the
   cycle watchdogs of the tests and not by them (Formal proofs, Progress).
+- The metadata hub's progress bound for the readers that take every answer (10,256
+  cycles) is worked out in the chapter and asserted only in simulation, in cycles in
+  which every metadata burst is younger than 1,024 cycles. It is not proved, and the
+  Murphi pipeline model holds one port with two regions (Microarchitecture, Burst
+  slots and response regions, and Append ordering model).
+- Some checks have not been seen to fail. The ready list's assertions
+  `a_lists_alternate`, `a_long_only_ready` and the per-list `a_ends_ready` never
+  fired on a planted fault, because no stimulus made both list heads eligible twice
+  in a row, and the scoreboard's check against reads of a failed append's
+  unanswered ranges has never fired. The output bursts per combined row are stated
+  in the specification and not asserted. The scoreboard times its general check of
+  reads against pending append writes by the address handshake, not by the rise of
+  `arvalid` (Test plan, and the testbench README, Invariants).
 - Only `hazard_marked_append_write_withdrawn` withdraws an append write address, and
   that it was withdrawn at the arbiter is inferred from the port timing (Test plan,
   Long combines, append overlap and hazards).
