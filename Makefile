@@ -416,6 +416,9 @@ PNR_fetch-issue_XRESET_CONTROLS := hold
 PNR_append-div_XRESET_CONTROLS := start done
 # full is the grant queue's answer to the issue stage
 PNR_sched-grant_XRESET_CONTROLS := full
+# the issue stage's fire strobes go to the job tracker
+PNR_sched-issue_XRESET_CONTROLS := fire fire_first
+PNR_sched-track_XRESET_CONTROLS := issue_fire issue_first
 # these drive ports of the top, so their outputs must also be low in reset
 PNR_XRESET_LOW := fetch-rdport front-regs front-irq
 PNR_XRESET_BUILDS ?= $(filter-out append-lane front-stats softmax-sum score-count pv-lane \
