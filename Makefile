@@ -419,6 +419,8 @@ PNR_sched-grant_XRESET_CONTROLS := full
 # the issue stage's fire strobes go to the job tracker
 PNR_sched-issue_XRESET_CONTROLS := fire fire_first
 PNR_sched-track_XRESET_CONTROLS := issue_fire issue_first
+# the write queue's pops come from the writer, and its space goes to the producer
+PNR_wb-wrq_XRESET_CONTROLS := space pop
 # these drive ports of the top, so their outputs must also be low in reset
 PNR_XRESET_LOW := fetch-rdport front-regs front-irq
 PNR_XRESET_BUILDS ?= $(filter-out append-lane front-stats softmax-sum score-count pv-lane \
