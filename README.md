@@ -168,8 +168,9 @@ builds are one of the four read ports and of the four reorder buffers, one of th
 two append dividers, one of the 32 append quantizer lanes, one softmax lane of 32
 (running sum, V-scale multiplier and exp2), one PV accumulator lane of the 128 in a
 row, the sign-count and dot-product trees of one score row, and the write tracker
-at 4 entries of 16. The builds routed so far are listed below, each with no unrouted
-net, no router DRC violation and no negative slack. Every valid, ready, busy and
+at 4 entries of 16. The builds routed so far are listed below. Each has no unrouted
+net and no router DRC violation, and each but `walk-prefetch` has no negative slack.
+Every valid, ready, busy and
 interrupt output of a build must be known after reset, and those of the builds that
 drive the top's ports must also be low in reset (Synthesis, Netlist checks).
 
@@ -194,6 +195,12 @@ drive the top's ports must also be low in reset (Synthesis, Netlist checks).
 | append writer `bza_append_write` | 10,414 | 1,043 | 0 | +0.722 ns | +0.093 ns | +1.290 ns | +0.053 ns | pass, 7 outputs | `make pnr-append-write` |
 | scheduler grant queue `bza_sched_grant` | 15,466 | 2,181 | 0 | +1.339 ns | +0.068 ns | +1.672 ns | +0.052 ns | pass, 5 outputs | `make pnr-sched-grant` |
 | append source read `bza_append_read` | 18,638 | 2,100 | 0 | +0.161 ns | +0.074 ns | +1.057 ns | +0.046 ns | pass, 7 outputs | `make pnr-append-read` |
+| write-back serializer `bza_wb_ser` | 6,036 | 518 | 0 | +0.845 ns | +0.084 ns | +1.365 ns | +0.061 ns | pass, 1 output | `make pnr-wb-ser` |
+| scheduler job tracker `bza_sched_track` | 15,189 | 1,739 | 0 | +1.361 ns | +0.102 ns | +1.744 ns | +0.048 ns | pass, 1 output | `make pnr-sched-track` |
+| write tracker `bza_tracker`, 4 entries of 16 | 21,814 | 2,396 | 0 | +1.205 ns | +0.066 ns | +1.535 ns | +0.051 ns | pass, 9 outputs | `make pnr-tracker` |
+| write-back write queue `bza_wb_wrq`, scratch or output queue | 26,027 | 3,600 | 0 | +1.408 ns | +0.067 ns | +1.928 ns | +0.050 ns | pass, 2 outputs | `make pnr-wb-wrq` |
+| KV burst issue `bza_kv_issue` | 30,554 | 4,245 | 0 | +0.738 ns | +0.074 ns | +1.341 ns | +0.047 ns | fails, does not run (below) | `make pnr-fetch-issue` |
+| walker table cache `bza_walk_prefetch`, fails BC hold | 19,599 | 4,873 | 8 | +0.411 ns | +0.040 ns | +1.135 ns | -0.003 ns | pass, 2 outputs | `make pnr-walk-prefetch` |
 
 ## Source tree
 
@@ -295,12 +302,18 @@ The failing tests below are also listed, each with its reason, in
   needs more than the 9 GB that a build may take on this machine, because Yosys
   holds 7.3 GB from technology mapping on and one ABC run of a 32-lane softmax
   multiplier takes up to 3.25 GB (Synthesis, Top level).
-- Layout has routed 19 of the 34 builds of `make pnr`, all passing, five of them on
-  an earlier RTL of their unit, and `make pnr` has not run as a whole.
-  `append-rsv` and `wb-ser` have no result, the other 13 builds have not been run,
-  and the job table, the metadata hub, the bypass buffer, the write-back combiner,
-  divider and converter, the glue logic of each unit's top module and the full-size
-  design are not laid out (Synthesis, Layout).
+- Layout has routed 25 of the 34 builds of `make pnr`, and `make pnr` has not run as
+  a whole. 24 pass, five of them on an earlier RTL of their unit. `walk-prefetch`
+  misses BC hold by 3 ps on the path from its `ram_rd_en` input to a macro's read
+  enable, which has no register. A hold margin of 20 ps in the flow made global
+  routing fail on congestion, and registering the enable is the fix left to do.
+  The routed reset check of `fetch-issue` fails, because the generated
+  testbench declares `err_valid` twice. `append-rsv`, `walk-out`, `fetch-merge`,
+  `softmax-exp2`, `sched-queue`, `wb-wr`, `score-tree`, `wb-comb-read` and
+  `wb-ready` have no result. `softmax-exp2`, `sched-queue`, `wb-wr` and
+  `score-tree` need about 11 GB each in detailed routing. The job table, the metadata hub, the bypass buffer, the
+  write-back combiner, divider and converter, the glue logic of each unit's top
+  module and the full-size design are not laid out (Synthesis, Layout).
 - The netlist checks are partial and were run on an earlier RTL. `make netlist-test`
   replaces only the front and the query loader by their netlists, because an 8-row
   flat top (about 8.7 M cells) does not fit this machine's simulators, and the reset
