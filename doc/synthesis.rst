@@ -316,7 +316,11 @@ as an input of ``pnr-front-irq``. The write tracker's ``hold`` answers a check, 
 is checked on ``pnr-tracker`` and held low on ``pnr-append-write`` and
 ``pnr-fetch-issue``. The divider's ``start`` and ``done`` are added to
 ``pnr-append-div``, and the grant queue's ``full``, which holds back the issue
-stage, to ``pnr-sched-grant``. The read port, the register file and the interrupt unit drive
+stage, to ``pnr-sched-grant``. The issue strobes ``issue_fire`` and ``issue_first`` are
+added to ``pnr-sched-track`` (``fire`` and ``fire_first`` to ``pnr-sched-issue``), and
+the write queue's pops and ``space`` to ``pnr-wb-wrq``. The check of
+``pnr-fetch-issue`` fails before it simulates, because its generated testbench
+declares ``err_valid`` twice (the input and the member of ``err``). The read port, the register file and the interrupt unit drive
 ports of the top, so their checked outputs must also be low from the first edge in
 reset (``PNR_XRESET_LOW``). ``make pnr-xreset`` runs every build of ``PNR_BUILDS``
 except the datapath builds, which have no such port, and fails on a build without a
@@ -371,6 +375,36 @@ routed netlist.
      - 7
      - pass
      - ``make pnr-xreset-append-read``
+   * - write-back serializer ``bza_wb_ser``
+     - 4
+     - 1
+     - pass
+     - ``make pnr-xreset-wb-ser``
+   * - scheduler job tracker ``bza_sched_track``
+     - 14,507
+     - 1
+     - pass
+     - ``make pnr-xreset-sched-track``
+   * - write tracker ``bza_tracker``, 4 entries
+     - 21,768
+     - 9
+     - pass
+     - ``make pnr-xreset-tracker``
+   * - write-back write queue ``bza_wb_wrq``
+     - 89
+     - 2
+     - pass
+     - ``make pnr-xreset-wb-wrq``
+   * - walker table cache ``bza_walk_prefetch``
+     - 2,001
+     - 2
+     - pass
+     - ``make pnr-xreset-walk-prefetch``
+   * - KV burst issue ``bza_kv_issue``
+     - none
+     - none
+     - fails, the testbench does not compile
+     - ``make pnr-xreset-fetch-issue``
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
@@ -875,10 +909,76 @@ Results
      - +0.046 (0.000)
      - 0
      - 0
+   * - ``make pnr-wb-ser``
+     - 6,036
+     - 517.8
+     - 0
+     - +0.845 (0.000)
+     - +0.084 (0.000)
+     - +1.365 (0.000)
+     - +0.061 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-sched-track``
+     - 15,189
+     - 1739.1
+     - 0
+     - +1.361 (0.000)
+     - +0.102 (0.000)
+     - +1.744 (0.000)
+     - +0.048 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-tracker``
+     - 21,814
+     - 2396.0
+     - 0
+     - +1.205 (0.000)
+     - +0.066 (0.000)
+     - +1.535 (0.000)
+     - +0.051 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-wb-wrq``
+     - 26,027
+     - 3599.8
+     - 0
+     - +1.408 (0.000)
+     - +0.067 (0.000)
+     - +1.928 (0.000)
+     - +0.050 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-fetch-issue``
+     - 30,554
+     - 4244.8
+     - 0
+     - +0.738 (0.000)
+     - +0.074 (0.000)
+     - +1.341 (0.000)
+     - +0.047 (0.000)
+     - 0
+     - 0
+   * - ``make pnr-walk-prefetch``
+     - 19,599
+     - 4873.3
+     - 8
+     - +0.411 (0.000)
+     - +0.040 (0.000)
+     - +1.135 (0.000)
+     - -0.003 (-0.003)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
-build in the table passed. Five of them were routed on an earlier RTL of their unit
+build in the table passed except ``pnr-walk-prefetch``, which misses hold at the BC
+corner by 3 ps. Its path runs from the input ``ram_rd_en`` (50 ps after the
+reference flop's clock) to the read enable of a fakeregfile tile, whose clock
+arrives 48 ps later than the reference after detailed routing, because the flow
+repairs hold with no margin on the global-route parasitics. A margin of 20 ps
+doubled the hold buffers and made global routing fail on congestion, so the fix is
+a register on the enable in ``bza_walk_prefetch``. Five builds were routed on an earlier RTL of their unit
 and not retaken: ``pnr-qload``, ``pnr-fetch-reorder``, ``pnr-fetch-rdport``,
 ``pnr-walk-xlate`` and ``pnr-sched-issue``.
 
