@@ -993,15 +993,15 @@ adds the offset of the entry and leaves at ``source_rd.req_addr``, so both port
 delays of 0.6 ns fall on it. The worst path between registers, from ``check_data``
 to ``max_group``, has +0.167 ns.
 
-Two builds have no result because detailed routing does not finish within a
-session. ``pnr-append-rsv`` still had 3,896 violations open after 88 minutes, 90% of
-the way through the first pass, with the router at 6.8 GB, more than any finished
-build. ``pnr-wb-ser`` was stopped in detailed routing with 779 violations open.
+``pnr-append-rsv`` has no result, because its detailed routing did not finish
+within a session: 3,896 violations were still open after 88 minutes, 90% of the way
+through the first pass, with the router at 6.8 GB.
 
-Of the 34 builds in ``PNR_BUILDS``, the 19 in the table were run to the end.
-``pnr-tracker``, ``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-sched-queue``,
-``pnr-sched-track``, ``pnr-walk-prefetch``, ``pnr-walk-out``, ``pnr-wb-wrq``,
-``pnr-wb-wr``, ``pnr-fetch-issue``, ``pnr-fetch-merge``, ``pnr-wb-comb-read`` and
-``pnr-wb-ready`` have not been run. ``make pnr`` has therefore not been run as a
-whole, and the write tracker, the write-back unit and the score dot-product tree
-have no routed build.
+Of the 34 builds in ``PNR_BUILDS``, the 25 in the table were run to the end.
+``pnr-walk-out`` and ``pnr-fetch-merge`` were in global and detailed routing when
+the runs were stopped. ``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-sched-queue``
+and ``pnr-wb-wr`` have not been run, because at about 0.3 GB per 1,000 cells in
+detailed routing each needs about 11 GB, more than a build may take beside other
+work on this machine. ``pnr-wb-comb-read`` and ``pnr-wb-ready`` have not been run
+on the present RTL of the combiner. ``make pnr`` has therefore not been run as a
+whole, and the score dot-product tree has no routed build.
