@@ -1541,9 +1541,7 @@ The read rate is measured as :doc:`interface` defines it, by the perf tests of
 runs reads its source token, writes it and takes it by bypass, so a 128-token job
 reads 127 tokens from memory. The append-slot bound of such jobs is therefore
 6 x 127 tokens per slot lifetime, while the append account prints it with the
-context length of 128. Each test runs once with its fixed seed. A rate marked as
-measured on an earlier RTL has not been retaken on the design as this chapter
-describes it.
+context length of 128. Each test runs once with its fixed seed.
 
 .. list-table:: Read rate, tokens per cycle
    :header-rows: 1
