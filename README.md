@@ -7,7 +7,7 @@ are streamed once from four 512-bit AXI4 read ports against up to 32 BF16 query
 rows (8 query heads times 1 to 4 query tokens), with an online softmax, split-K
 partitions, and BF16 outputs with the per-row log-sum-exp. Jobs are 64-byte
 descriptors in a ring in memory, and every job ends with one completion record in
-a second ring.
+a second ring. This is release 1.0 of the block.
 
 ```
             AXI4-Lite                                      irq
@@ -80,7 +80,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | unit testbenches | 11 of 11 pass. The throughput scenarios of `tb_fetch` read 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens | all pass, with floors of 0.95, 0.85 and 0.90 | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines, 40 seeds on each build) | 80 of 80 pass | all 80 pass | `make soak` |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
-| the same proofs with `abc pdr`, progress bound of 63 cycles | all four proved. The two tracker proofs were run with 8 read checks on an earlier RTL and not retaken | proved | `make formal-pdr` |
+| the same proofs with `abc pdr`, progress bound of 63 cycles | all four proved, the two tracker proofs with 8 read checks and not retaken on the release RTL | proved | `make formal-pdr` |
 | numerics of the specification on the reference model, zero-mean and positive V, 64 jobs each, half of them appending | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `make numerics` |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each, split and unsplit | max 0.50 ulp, 100% within 1 ulp, split against unsplit 0 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
@@ -160,18 +160,16 @@ of constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of
 the slow (WC) and fast (BC) corners (Synthesis, Layout). Referencing the port delays
 to a flop's clock pin assumes a clock tree balanced across units.
 
-Only the query loader is laid out whole. Every other unit is over about 40,000
-cells, which is more than the flow can route on this machine in a session, so it is
-laid out as its sub-modules, each with the parameters that its parent gives it, or
+Only the query loader is laid out whole. Every other unit has more than about
+40,000 cells, so it is laid out as its sub-modules, each with the parameters that its parent gives it, or
 at fewer lanes, ports or entries where the RTL has a parameter for that. The reduced
 builds are one of the four read ports and of the four reorder buffers, one of the
 two append dividers, one of the 32 append quantizer lanes, one softmax lane of 32
 (running sum, V-scale multiplier and exp2), one PV accumulator lane of the 128 in a
 row, the sign-count and dot-product trees of one score row, and the write tracker
-at 4 entries of 16. The builds routed so far are listed below. Each has no unrouted
-net and no router DRC violation, and each but `walk-prefetch` has no negative slack.
-Every valid, ready, busy and
-interrupt output of a build must be known after reset, and those of the builds that
+at 4 entries of 16. The table lists the builds that have been routed. Each has no
+unrouted net and no router DRC violation, and each but `walk-prefetch` has no
+negative slack. Every valid, ready, busy and interrupt output of a build must be known after reset, and those of the builds that
 drive the top's ports must also be low in reset (Synthesis, Netlist checks).
 
 | Build | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Reset from X | Measured by |
@@ -233,6 +231,9 @@ ml-dtypes. `.ci/run` installs what is missing and runs it.
 | `make lint` | Verilator `-Wall` and slang on every shipped build (ROWS 32 and 8) |
 | `make elab` | Yosys elaboration of the design at ROWS=2 checked for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, reference-model self-tests, numerics check, top-level tests, mutants |
+| `make unit` | the unit testbenches of `dv/unit`; `make unit-<name>` runs one |
+| `make numerics` | the float64 numerics check of the reference model (NumPy, ml-dtypes) |
+| `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test, with the eqy proofs of the equivalent ones |
 | `make formal` | SymbiYosys proofs and covers of `doc/formal.rst` |
 | `make formal-pdr` | the same proofs with the `abc pdr` engine (outside CI) |
 | `make coverage` | the unit testbenches and the top-level tests of the CI list, then line and branch coverage of `rtl/` and the cover points of `doc/testplan.rst` from their data; fails below 90% or on a cover point not hit |
@@ -248,98 +249,84 @@ ml-dtypes. `.ci/run` installs what is missing and runs it.
 | `make pnr-xreset` | the same reset check on the final netlist of every routed build that has valid, ready, busy or interrupt outputs; `pnr-xreset-<build>` runs one build, after `make pnr-<build>` (outside CI) |
 
 `make ci` runs all of its targets from one pool of `JOBS` jobs, the core count by
-default. Every Verilator model, the two top-level models and the unit models, is
-built with line, branch and cover-point coverage, so each top-level test and each
-unit testbench runs once, with assertions on, and the coverage report is made from
-the data of those runs. The two top-level models head the longest chain. They are
-started first and compiled at `-O1` with half of `JOBS` each, beside the pool, and
-the unit models and the mutants wait until both are built. The harness takes a slot
-of the pool for each test process from a thread that waits on the make job server
-beside the sub-makes, and every mutant and every eqy proof is one job of the pool (a
-proof runs up to two processes of its own). Each unit testbench stops with an error
-when the unit shows no progress for a bounded number of cycles. A mutant run that
-reaches the 900-second limit of the mutant script counts as a failure, not as a kill.
-A test that builds no model, such as `axi_mem_return_policies`, is marked in the
-harness log and left out of the coverage report.
-
-The C++ of the Verilator models is compiled through ccache, with the cache in
-`build/ccache`. A mutant's build waits for the unmutated model of its test, so that
-it compiles only the files of the mutated module and takes the rest from the cache.
-The eqy proof of a mutant that has one runs as its own job beside the mutant's build
-and test, and counts only if the test passes.
+default, and runs each top-level test and unit testbench once, on a model built with
+coverage and assertions, so the coverage report is made from the data of those runs.
+Test plan, Continuous integration describes how the jobs are scheduled.
 
 | `.ci/run` on a fresh clone, empty `HOME` | Wall time | Limit |
 |---|---|---|
-| 8 cores, present RTL and tests, with soak, perf and layout runs on the same machine | 28 min 37 s | 30 min |
-| two cores (`taskset -c 0,1`, `JOBS=2`), earlier RTL, not retaken | 58 min 22 s | 90 min |
-
-The two-core time was taken on an earlier RTL that holds every combine test of the
-present list except `combine_long_four_short` and `hub_saturated_beside_long_combine`.
-The combine tests at ROWS=32 take 5 to 8 minutes each.
+| 8 cores | 28 min 37 s | 30 min |
+| two cores (`taskset -c 0,1`, `JOBS=2`), not retaken on the release RTL | 58 min 22 s | 90 min |
 
 ## Known issues
 
 The failing tests below are also listed, each with its reason, in
 `dv/tests/cases/known_issues.list`.
 
-- The decode batch misses the 0.90 target: it reads 0.772 tokens per cycle (0.848
-  with whole-burst returns, 0.755 and 0.821 at n = 4), held by the reorder slots
-  against in-order consumption, and 0.90 is the whole port supply that the
-  R-channel stalls leave. The 128-token jobs meet 0.75 only with whole-burst
-  returns at n = 1 (0.760). With interleaved returns they read 0.723, held by the
-  reorder slots and the four partitions of the fetch path, and at n = 4 they read
-  0.592 and 0.608 under a ceiling of 0.67 set by their Q and metadata reads
-  (Microarchitecture, Performance).
-- `append_overlap_five_jobs` fails. At most four 128-token append jobs have their
-  source read before the first of them writes output, because a fifth job enters
-  the fetch path only when the first leaves it, and its block-table read and
-  reservation then take longer than the first job needs to reach its first output
-  write (Microarchitecture, Performance).
-- The specification does not say whether `bready` is asserted in every cycle. The
-  harness counts every low `bready` cycle after reset as a warning, and in the CI
-  list `bready` is never low while `bvalid` is high (Test plan, Channel waits).
-- The top has not been synthesized at 32 rows. `make synth-top-boxed SYNTH_ROWS=32`
-  needs more than the 9 GB that a build may take on this machine, because Yosys
-  holds 7.3 GB from technology mapping on and one ABC run of a 32-lane softmax
-  multiplier takes up to 3.25 GB (Synthesis, Top level).
-- Layout has routed 25 of the 34 builds of `make pnr`, and `make pnr` has not run as
-  a whole. 24 pass, five of them on an earlier RTL of their unit. `walk-prefetch`
-  misses BC hold by 3 ps on the path from its `ram_rd_en` input to a macro's read
-  enable, which has no register. A hold margin of 20 ps in the flow made global
-  routing fail on congestion, and registering the enable is the fix left to do.
-  The routed reset check of `fetch-issue` fails, because the generated
-  testbench declares `err_valid` twice. `append-rsv`, `walk-out`, `fetch-merge`,
-  `softmax-exp2`, `sched-queue`, `wb-wr`, `score-tree`, `wb-comb-read` and
-  `wb-ready` have no result. `softmax-exp2`, `sched-queue`, `wb-wr` and
-  `score-tree` need about 11 GB each in detailed routing. The job table, the metadata hub, the bypass buffer, the
-  write-back combiner, divider and converter, the glue logic of each unit's top
-  module and the full-size design are not laid out (Synthesis, Layout).
+- The decode batch reads below the 0.90 target in `perf_decode_batch_n1`,
+  `perf_decode_batch_n1_whole`, `perf_decode_batch_n4` and
+  `perf_decode_batch_n4_whole`. The rate is held by the reorder slots against
+  in-order consumption, and 0.90 is the whole port supply that the R-channel stalls
+  leave (Microarchitecture, Performance, Decode batch).
+- The 128-token jobs read below the 0.75 target in `perf_short_jobs_n1`,
+  `perf_short_jobs_n4`, `perf_short_jobs_n4_whole` and `perf_short_jobs_n4_64`, and
+  meet it only with whole-burst returns at n = 1. They are held by the reorder slots
+  and the four partitions of the fetch path, and at n = 4 also by the ceiling of
+  0.67 that their Q and metadata reads leave (Microarchitecture, Performance,
+  128-token jobs).
+- `append_overlap_five_jobs` fails, because at most four 128-token append jobs have
+  their source read before the first of them writes output. A fifth job enters the
+  fetch path only when the first leaves it, and its block-table read and reservation
+  then take longer than the first job needs to reach its first output write
+  (Microarchitecture, Performance, Append overlap).
+- The specification does not say whether `bready` is asserted in every cycle, so the
+  harness reports a low `bready` cycle as a warning. In the CI list `bready` is never
+  low while `bvalid` is high (Test plan, Channel waits).
+- The top has not been synthesized at 32 rows, because `make synth-top-boxed
+  SYNTH_ROWS=32` needs more than the 9 GB memory limit of a build. Yosys holds 7.3 GB
+  from technology mapping on, and one ABC run of a 32-lane softmax multiplier takes
+  up to 3.25 GB (Synthesis, Top level).
+- `make pnr` has not run as a whole, and 9 of its 34 builds (`append-rsv`,
+  `walk-out`, `fetch-merge`, `softmax-exp2`, `sched-queue`, `wb-wr`, `score-tree`,
+  `wb-comb-read` and `wb-ready`) have no result. `softmax-exp2`, `sched-queue`,
+  `wb-wr` and `score-tree` need about 11 GB each in detailed routing, more than the
+  memory limit of a build, and the others have not been routed to the end on the
+  release RTL (Synthesis, Layout).
+- `walk-prefetch` misses BC hold by 3 ps on the path from its `ram_rd_en` input to a
+  macro's read enable, which has no register. A hold margin of 20 ps in the flow made
+  global routing fail on congestion, and the fix, a register on the enable, is not
+  in the release RTL (Synthesis, Layout).
+- The routed reset check of `fetch-issue` fails before it simulates, because the
+  generated testbench declares `err_valid` twice (Synthesis, Routed netlists).
+- The job table, the metadata hub, the bypass buffer, the write-back combiner,
+  divider and converter, the glue logic of each unit's top module and the full-size
+  design are not laid out, because none of them has a parameter that brings it under
+  about 40,000 cells (Synthesis, Not laid out).
 - The netlist checks are partial and were run on an earlier RTL. `make netlist-test`
   replaces only the front and the query loader by their netlists, because an 8-row
-  flat top (about 8.7 M cells) does not fit this machine's simulators, and the reset
-  check from X has not run on the flat top, so the top's control outputs are checked
-  on the units that drive them (Synthesis, Netlist checks).
+  flat top (about 8.7 M cells) is out of reach of the simulators, and the reset check
+  from X has not run on the flat top, so the top's control outputs are checked on the
+  units that drive them (Synthesis, Netlist checks).
 - Progress of the write tracker and the reorder buffer is proved only under an
   assumed bound on their environment (at most 1,023 cycles, 63 in the `abc pdr`
-  runs), which is not itself proved. The simulation assertions take the longest
-  hold seen as their bound, so an entry or slot that is never freed is caught by the
-  cycle watchdogs of the tests and not by them (Formal proofs, Progress).
+  runs), which is not itself proved. The simulation assertions take the longest hold
+  seen as their bound, so an entry or slot that is never freed is caught by the cycle
+  watchdogs of the tests and not by them (Formal proofs, Progress).
 - The metadata hub's progress bound for the readers that take every answer (10,256
-  cycles) is worked out in the chapter and asserted only in simulation, in cycles in
-  which every metadata burst is younger than 1,024 cycles. It is not proved, and the
-  Murphi pipeline model holds one port with two regions (Microarchitecture, Burst
-  slots and response regions, and Append ordering model).
-- Some checks have not been seen to fail. The ready list's assertions
-  `a_lists_alternate`, `a_long_only_ready` and the per-list `a_ends_ready` never
-  fired on a planted fault, because no stimulus made both list heads eligible twice
-  in a row, and the scoreboard's check against reads of a failed append's
-  unanswered ranges has never fired. The output bursts per combined row are stated
-  in the specification and not asserted. The scoreboard times its general check of
-  reads against pending append writes by the address handshake, not by the rise of
-  `arvalid` (Test plan, and the testbench README, Invariants).
-- Only `hazard_marked_append_write_withdrawn` withdraws an append write address, and
-  that it was withdrawn at the arbiter is inferred from the port timing (Test plan,
-  Long combines, append overlap and hazards).
+  cycles) is asserted only in simulation, in cycles in which every metadata burst is
+  younger than 1,024 cycles, and is not proved. The Murphi pipeline model holds one
+  port with two regions (Microarchitecture, Burst slots and response regions, and
+  Append ordering model, What the models leave out).
+- Some checks have not been seen to fail, and some rules are not checked where they
+  apply. The ready list's assertions `a_lists_alternate`, `a_long_only_ready` and
+  `a_ends_ready` and the scoreboard's check against reads of a failed append's
+  unanswered ranges have never fired, the output bursts per combined row are not
+  asserted, and the scoreboard times its check of reads against pending append
+  writes by the address handshake, not by the rise of `arvalid` (Test plan, Checks
+  not seen to fail).
+- Only one test withdraws an append write address, and that the write was withdrawn
+  at the arbiter is inferred from the port timing (Test plan, Checks not seen to
+  fail).
 - The bypass buffer (six slots of four tokens) is 48 kbit of flops, about 390,000
   cells, rather than a RAM macro, because the token merge looks it up
   combinationally (Append path, Bypass buffer).
