@@ -11,20 +11,35 @@ Continuous integration
 
 ``make ci`` runs lint, elaboration, the unit and top-level tests, the reference-model
 self-tests, the numerics check, the formal proofs, the mutants and coverage from
-one make job pool of ``JOBS`` slots. The two top-level models are compiled first,
-beside the pool with half of ``JOBS`` each, and the unit models and the mutants
-wait for them. The harness holds one slot for its first test and takes a further
-slot from the make job server for every other test process that it starts. A
-thread of the harness waits on the job server whenever a test is ready to start,
-in the same way as the sub-makes of the mutant builds, so the top-level tests run
-beside the mutants. ``+jobs`` caps the processes of the harness. Each top-level
-test and each unit testbench runs once per ``make ci``, and the coverage report
-is made from the data of those runs.
+one make job pool of ``JOBS`` slots, the core count by default. Every Verilator
+model, the two top-level models and the unit models, is built with line, branch and
+cover-point coverage, so each top-level test and each unit testbench runs once per
+``make ci``, with assertions on, and the coverage report is made from the data of
+those runs.
 
-The mutant builds use the same rules and flags as the models of the tests, so
-their C++ is the same except for the mutated module, and ccache (in
-``build/ccache``) compiles only that module. The coverage data that a mutant run
+The two top-level models head the longest chain. They are compiled first, at
+``-O1`` and beside the pool with half of ``JOBS`` each, and the unit models and the
+mutants wait until both are built. The harness holds one slot for its first test
+and takes a further slot from the make job server for every other test process that
+it starts. A thread of the harness waits on the job server whenever a test is ready
+to start, in the same way as the sub-makes of the mutant builds, so the top-level
+tests run beside the mutants. ``+jobs`` caps the processes of the harness. Every
+mutant and every eqy proof is one job of the pool, and a proof runs up to two
+processes of its own. The combine tests at ROWS=32 take 5 to 8 minutes each.
+
+The C++ of the Verilator models is compiled through ccache, with the cache in
+``build/ccache``. The mutant builds use the same rules and flags as the models of
+the tests, and a mutant's build waits for the unmutated model of its test, so it
+compiles only the files of the mutated module and takes the rest from the cache.
+The eqy proof of a mutant that has one runs as its own job beside the mutant's build
+and test, and counts only if the test passes. The coverage data that a mutant run
 writes is discarded with its copy of the tree.
+
+Each unit testbench stops with an error when the unit shows no progress for a
+bounded number of cycles. A mutant run that reaches the 900-second limit of the
+mutant script counts as a failure, not as a kill. A test that builds no model, such
+as ``axi_mem_return_policies``, is marked in the harness log and left out of the
+coverage report.
 
 Coverage
 --------
@@ -54,50 +69,9 @@ The report fails when:
 A test or testbench that fails other than as a known issue fails ``make tb-test``
 or ``make unit``, and then no report is made.
 
-The figures below were measured by ``make coverage JOBS=4 -j4`` on the shared 8-core
-machine, at a load average of 20 to 40 from other jobs. Line points are Verilator's
-statement blocks, and branch points are the arms of every ``if`` and ``case``. The
-run passed, with all 34 cover points hit, in 30 minutes, the two top-level models
-and every unit model included. It ran the 94 lines of the CI list, 88 on the
-ROWS=32 harness and 6 on the ROWS=8 harness, all of which passed, and the 10 unit
-testbenches. The test processes of the harness used 24 minutes of CPU time.
-
-.. list-table:: Coverage of ``rtl/``, measured by ``make coverage``
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - append
-     - 165 of 167 (98.8%)
-     - 271 of 276 (98.2%)
-   * - common
-     - 2 of 2 (100%)
-     - 4 of 4 (100%)
-   * - compute
-     - 227 of 227 (100%)
-     - 99 of 102 (97.1%)
-   * - fetch
-     - 90 of 91 (98.9%)
-     - 200 of 200 (100%)
-   * - front
-     - 161 of 161 (100%)
-     - 200 of 200 (100%)
-   * - qload
-     - 31 of 31 (100%)
-     - 80 of 80 (100%)
-   * - sched
-     - 53 of 53 (100%)
-     - 60 of 60 (100%)
-   * - walk
-     - 64 of 64 (100%)
-     - 166 of 166 (100%)
-   * - wb
-     - 474 of 474 (100%)
-     - 382 of 382 (100%)
-   * - total
-     - 1267 of 1270 (99.8%)
-     - 1462 of 1470 (99.5%)
+Line points are Verilator's statement blocks, and branch points are the arms of
+every ``if`` and ``case``. The coverage of the release RTL is given in the README
+(Measured results).
 
 Cover points
 ------------
@@ -118,8 +92,8 @@ by a cycle. ``cp_page_straddle`` needs two or more query tokens and so is reache
 only on the ROWS=32 harness. ``cp_write_held`` is also reached on the ROWS=8 harness
 by ``append_rewrite_one_token`` and ``append_rewrite_opened_page``, in which a
 one-token append rewrites the position of an older append whose writes are answered
-late. The uncovered lines and branches of the append unit and the fetch path have
-not been examined yet.
+late. The uncovered lines and branches that the table below does not name have not
+been examined.
 
 Not covered
 -----------
@@ -238,13 +212,7 @@ check. A block that reads the pair before A's pair write is answered OKAY fails 
 test's check and the scoreboard's write-response rule, and in the first two
 sequences also the rule for a failed append's ranges.
 
-With these rules the whole CI list (148 lines on both harnesses) was run once
-through the list runner (``+jobs=3``), and every test passed apart from
-``append_overlap_five_jobs`` as its known issue. The two numerics tests need the
-``ml-dtypes`` package for their check script. In the third sequence of
-``hazard_marked_tail_scale_read`` the pair is read once on each harness, 6 cycles
-after the failing handshake and 4 cycles after A's pair write was answered OKAY.
-``append_slots_six_held`` sees six append jobs holding append state at once.
+The two numerics tests need the ``ml-dtypes`` package for their check script.
 
 Translation ahead of the fetch slot
 -----------------------------------
@@ -356,13 +324,6 @@ harness.
        3,000 cycles. The specification gives that bound for long jobs of 120
        partitions, whose turns are longer.
 
-Every test of both sections passes on the build that the CI list gives it.
-
-``combine_long_four_short`` passes (``make -f dv/tb/tb.mk tb-run
-TEST=combine_long_four_short``). The long combines read one at a time in the order
-of their partial write responses, and the short job's first scratch read follows
-the response to its last partial write by 437 cycles.
-
 The combiner also has a testbench of its own (``dv/unit/comb``), because its read
 order, region reuse and merge arithmetic are reached only slowly from the top level.
 It starts 26 jobs on the four entries of ``bza_comb_if``, each on a free entry drawn at
@@ -412,8 +373,10 @@ read port must be high in every cycle from the second cycle after reset on, and 
 first low cycle of each stretch is an error. Every write burst must see its ``wlast``
 handshake within 64 cycles of its AW handshake, not counting the cycles in which the
 memory model withholds ``wready`` from a valid beat. ``bready`` is watched in the same
-way as ``rready``, but because the specification does not yet require it in every
-cycle, a low cycle is counted and reported as a warning, not as an error. Each bench
+way as ``rready``, but because the specification does not require it in every
+cycle, a low cycle is counted and reported as a warning, not as an error. In the
+tests of the CI list ``bready`` is low in some cycles but never while ``bvalid`` is
+high. Each bench
 prints its longest AW-to-``wlast`` wait when it ends. These tests of the CI list aim
 at the cases where a response or a write could wait inside the block.
 
@@ -458,17 +421,6 @@ then on, so their partition values lie from 2^-522 down to 2^-32383. It runs one
 of two tokens and one of 18 tokens in two partitions of 16, whose partials are
 compared byte for byte in scratch, and every output element of the two lanes must
 be a zero.
-
-The CI list was run once with these rules and tests on the ROWS=32 runner
-(``+jobs=3``), on the shared machine at a load average near 20. Its 130 lines ran
-in 4,886 s of CPU time, 129 passed and ``append_overlap_five_jobs`` failed as its
-known issue. ``scale_extremes`` was added after that run and was run alone. No ``rready`` low cycle was seen. The longest AW-to-``wlast`` wait in
-any test was 13 cycles (``reset_mid_traffic_appends``, ``random_mix_append`` and
-``combine_abort_queued``), and the log-sum-exp bursts of ``combine_n4_writes`` were
-offered only after the combine's last scratch read. ``bready`` was low in some
-cycles of every test, but in no cycle with ``bvalid`` high. ``slot_reuse_faults`` took 204 s and
-``combine_n4_writes`` 426 s of wall time in that run, because a combine of 120
-partitions of 32 rows writes and reads about 130,000 scratch beats.
 
 Metadata reads
 --------------
@@ -540,16 +492,28 @@ not cover that case. The first combines 64 partitions beside append jobs of n = 
 the second 240 partitions of 8 rows beside decode appends of n = 1, and neither
 measures the progress of the combine's own reads.
 
-The five tests were run once through the list runner (``+jobs=3``) on the shared
-machine, and all of them passed. The longest took 52 s of wall time
-(``hub_reservation_wait_full_table``). In ``hub_slow_readers_beside_combine`` the
-longest stretch of a port without a metadata burst other than scratch was 377
-cycles, and the longest without a descriptor read 1,487 cycles. No test was run
-against a design with a planted fault, so what each of them catches has not been
-measured. ``hub_saturated_beside_long_combine`` passes (``make -f dv/tb/tb.mk tb-run
-TEST=hub_saturated_beside_long_combine``, 35 s of wall time). Its combine reads
-16,320 lines at 1.110 beats per cycle while 83 append jobs are submitted and 297 Q
-bursts issued, and the longest stretch without a scratch beat is 89 cycles.
+The first five tests of this section have not been run against a design with a
+planted fault, so what each of them catches is not known.
+
+Checks not seen to fail
+-----------------------
+
+These checks have never fired, on a planted fault or in any run, so it is not
+shown that they catch what they check:
+
+* the ready list's assertions ``a_lists_alternate``, ``a_long_only_ready`` and the
+  per-list ``a_ends_ready`` (``bza_wb_ready_chk``), because no stimulus makes both
+  list heads eligible twice in a row;
+* the scoreboard's check against reads of a failed append's unanswered ranges.
+
+These rules are checked less closely than the specification states them:
+
+* The output bursts per combined row are stated in the specification and not
+  asserted.
+* The scoreboard times its general check of reads against pending append writes by
+  the address handshake, not by the rise of ``arvalid``.
+* Only ``hazard_marked_append_write_withdrawn`` withdraws an append write address,
+  and that the write was withdrawn at the arbiter is inferred from the port timing.
 
 Soak runs
 ---------
@@ -561,7 +525,7 @@ workload from its seed and is checked by the reference model and the scoreboards
 of ``dv/tb``, as every other top-level test is, and by the counters at its end.
 Every run has the one-hour limit of ``make soak`` except ``soak_random`` seed 16 on
 the ROWS=32 build, whose line sets 7,200 s because its workload can take over an
-hour on a loaded machine. The cycle limits inside the test are the same for every
+hour. The cycle limits inside the test are the same for every
 seed.
 
 .. list-table:: What one soak run draws
@@ -638,5 +602,4 @@ that it allows, as follows.
 The counters of jobs done, jobs failed, read errors, write errors and saturations
 must equal the totals of the records, and ``CPL_PROD`` the number of jobs.
 
-The lines run in the latest soak, their results and the reason for each failing
-seed are given in the README (Measured results and Known issues).
+The soak result is given in the README (Measured results).
