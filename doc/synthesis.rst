@@ -136,28 +136,27 @@ Top level
 ---------
 
 ``make synth-top-boxed`` synthesizes ``bza_top`` at ``SYNTH_ROWS`` rows (2 by
-default) with the PV and score rows boxed, from the same row builds. At 2 rows it
+default) with the PV and score rows boxed, from the same row builds. The top-level
+figures below were measured on an earlier RTL and are not retaken. At 2 rows it
 has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macros,
 and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
 write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
 the largest units, and neither depends much on the row count. The worst path has
 +0.20 ns of slack and runs through the combiner's region buffer from the head of its
-request order, which the present RTL holds in registers (see Write-back unit). Paths
-into the boxes have at least +1.77 ns and paths out of them at least +2.30 ns. These
-figures were measured on an earlier RTL and not retaken.
+request order, which the release RTL holds in registers (see Write-back unit). Paths
+into the boxes have at least +1.77 ns and paths out of them at least +2.30 ns.
 
 ``make synth-top SYNTH_ROWS=2`` synthesizes the same top flat, rows included. It
 takes 95 minutes at a peak of 7.7 GB and has 3,468,407 cells, 443,665.5 um\ :sup:`2`
 and 120 macros. Its worst path lies in the append path, from ``check_data`` of the
 read stage to ``max_group``, with +0.70 ns of slack, and no endpoint has negative
 slack. Its timing report needs more than 11 GB of address space and passes under a
-17 GB limit. These figures were measured on an earlier RTL and not retaken. Through
-the flow's synthesis step alone, as ``make netlist-synth`` runs it, the flat 2-row
-top of a later RTL needs more than 3 hours of Yosys at a peak of 7.7 GB, and it has
-no netlist.
+17 GB limit. The flow's synthesis step alone, as ``make netlist-synth`` runs it,
+takes more than 3 hours of Yosys at a peak of 7.7 GB for the flat 2-row top of a
+later RTL, so that top has no netlist.
 
-At 32 rows the boxed top does not fit the 9 GB that a build may take on this
-machine, and it has no netlist or timing report. Yosys holds the whole design as
+At 32 rows the boxed top does not fit the 9 GB memory limit of a build, and it has
+no netlist or timing report. Yosys holds the whole design as
 single-bit gates from technology mapping on, while ABC maps one module after
 another in a child process, so the peak of the synthesis step is that of Yosys plus
 the largest ABC run. The largest modules are the five multipliers of the softmax
@@ -182,11 +181,11 @@ measured on an earlier RTL with the row builds of the table above.
      - over the 9 GB limit (10.3 GB) in the third of 208 modules, the append path's
        bypass buffer ``bza_append_bypass``
    * - ABC with each module in a Yosys process of its own, the modules over 20 MB of
-       RTLIL one at a time
-     - under the limit (peak 5.0 GB), but only 198 of 208 modules within 44 minutes.
-       The ten left are the largest, among them two of the multipliers, the softmax
-       rows and sum, the write tracker and the bypass buffer. This split is not a
-       make target.
+       RTLIL one at a time (not a make target)
+     - under the limit (peak 5.0 GB), with 198 of 208 modules mapped in 44 minutes.
+       The ten largest are not mapped in that time, among them two of the
+       multipliers, the softmax rows and sum, the write tracker and the bypass
+       buffer.
    * - merge, netlist, database and timing report
      - not reached
 
