@@ -279,11 +279,11 @@ In the tracker checker the progress assertions are left out when ``FORMAL`` is
 defined, because the safety proof reads that file. The assertions ``a_held``,
 ``a_held_through``, ``a_ready_in_time``, ``a_slot_agrees``, ``a_tail_through`` and
 ``a_room_in_time`` each fire on a fault planted in a copy of the tree and hold on
-the tree itself. The fault for ``a_held_through`` is planted in the checker. A run from reset keeps that lemma whatever the tracker does,
-because an entry's age and the count of full cycles both restart at a reservation
-handshake, which needs ``rsv.ready``. The write interface assertions added with
-them (``a_aw_stable``, ``a_aw_withdrawn`` and ``a_w_stable`` of
-``bza_append_write_chk``, and ``a_aw_offer_held``, ``a_aw_offer_stable``,
+the tree itself. The fault for ``a_held_through`` is planted in the checker. A run
+from reset keeps that lemma whatever the tracker does, because an entry's age and
+the count of full cycles both restart at a reservation handshake, which needs
+``rsv.ready``. The write interface assertions (``a_aw_stable``, ``a_aw_withdrawn``
+and ``a_w_stable`` of ``bza_append_write_chk``, and ``a_aw_offer_held``, ``a_aw_offer_stable``,
 ``a_grant_offered``, ``a_grant_output_free``, ``a_aw_from_grant``, ``a_w_order``,
 ``a_w_ready_owner`` and ``a_w_accept`` of ``bza_wr_arb_chk``) are checked in the same
 way.
@@ -304,7 +304,7 @@ Results
      - 16 entries, 7 read checks
      - 2
      - proved, 28 s
-     - proved, 777 s, with 8 read checks on an earlier RTL, not retaken
+     - proved, 777 s, with 8 read checks, not retaken on the release RTL
    * - ``reorder``
      - 8 slots
      - 12
@@ -314,7 +314,7 @@ Results
      - 16 entries, bound up to 1,023 cycles (63 for ``pdr``)
      - 2
      - proved, 23 s; cover reached at step 21, 32 s
-     - proved, 75 s, with 8 read checks on an earlier RTL, not retaken
+     - proved, 75 s, with 8 read checks, not retaken on the release RTL
    * - ``reorder_progress``
      - 8 slots, bound up to 1,023 cycles (63 for ``pdr``)
      - 12
@@ -322,5 +322,4 @@ Results
      - proved, 57 s
 
 The ``kind`` and ``cover`` results are measured by ``make formal``, which takes 46 s
-in all, and the ``pdr`` results by ``make formal-pdr``. The times are wall-clock
-times of one run each on a shared machine.
+in all, and the ``pdr`` results by ``make formal-pdr``. Times are wall-clock times.
