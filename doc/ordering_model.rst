@@ -245,10 +245,8 @@ job 0's source read waits for a region. The same trace defeats a cap of one regi
 Results
 -------
 
-Measured by ``make model`` with rumur 2025.02.02, generated for two threads
-and run on a host of 8 cores that was shared with other work. Run times vary
-with the load on the host. The lower figure is from a run of ``make model``,
-the higher from runs of the same verifiers under a heavier load.
+Measured by ``make model`` with rumur 2025.02.02, generated for two threads.
+Run times are wall-clock times on 8 cores and vary with the load of the host.
 
 .. list-table::
    :header-rows: 1
@@ -272,15 +270,14 @@ the higher from runs of the same verifiers under a heavier load.
 Both models finish inside the five-minute limit. To stay inside it, the
 pipeline model sends the two holding reads from the first cycle (see below),
 and the message model takes the bypass token and frees a bypass slot in the
-step that meets their last condition rather than in a step of their own. With
-the holding reads sent at a chosen cycle, one after the other, as the source
-and walker reads are, the pipeline model reached 641,015 states with no error
-and took 268 s, which is too close to the limit for ``make model``. With each
-holding read sent by an input of its own it reached 973,406 states and took
-519 s. A message model with two aborts per run, and rumur's liveness check on
-the message model, were left out for their run time. The liveness check adds
-nothing here because, as noted above, no rule sequence can loop without
-completing work.
+step that meets their last condition rather than in a step of their own. A
+pipeline model that sends the holding reads at a chosen cycle, one after the
+other, as the source and walker reads are, has 641,015 states and takes 268 s,
+too close to the limit. With each holding read sent by an input of its own it
+has 973,406 states and takes 519 s. A message model with two aborts per run, and
+rumur's liveness check on the message model, are left out for their run time.
+The liveness check adds nothing here because, as noted above, no rule sequence
+can loop without completing work.
 
 What the models leave out
 -------------------------
@@ -433,11 +430,10 @@ Read port:
 Counterexamples and top-level tests
 -----------------------------------
 
-The counterexamples below were found while the models were written, each
-against a rule as it was first written into the model. Each is a top-level test. In
-every case, job A and job B belong to one sequence and B follows A in the
-ring. A appends position 16 and B appends position 17, so that B reads A's
-line 16 and the scale pair of the page.
+The counterexamples below are the traces of rules that the models needed, and
+each is a top-level test. In every case, job A and job B belong to one sequence
+and B follows A in the ring. A appends position 16 and B appends position 17, so
+that B reads A's line 16 and the scale pair of the page.
 
 .. list-table::
    :header-rows: 1
@@ -476,8 +472,8 @@ line 16 and the scale pair of the page.
      - The metadata read issues after at most one KV burst. The port arbiter's
        checker bounds the overtaking.
 
-The variants below break one rule at a time. Each was run and fails, and each
-adds the test given here, or names the existing test that covers it.
+The variants below break one rule at a time. Each fails, and each adds the test
+given here, or names the existing test that covers it.
 
 .. list-table::
    :header-rows: 1
