@@ -523,11 +523,12 @@ in stage 2, from ``group_q1`` through the row maximum and an alignment distance 
 ``shift_q2``, and arrives after 1.60 ns, a slack of +1.38 ns.
 
 The flat array is not synthesized at 32 rows, because flat builds at 16 and 32 rows
-do not finish synthesis on this machine in a session. ``make synth-score`` builds
-the array at 32 rows with each row as a black box that carries the timing model of
-``make synth-score_row``. It has 11,082 cells outside the rows, 5,682,314 with the
-rows counted, and a worst slack of +1.68 ns, so the fan-out of ``k_data`` and of the factor to 32 rows meets timing
-before placement (see :doc:`synthesis`).
+do not finish synthesis within the time and memory limits of a build. ``make
+synth-score`` builds the array at 32 rows with each row as a black box that carries
+the timing model of ``make synth-score_row``. It has 11,082 cells outside the rows,
+5,682,314 with the rows counted, and a worst slack of +1.68 ns, so the fan-out of
+``k_data`` and of the factor to 32 rows meets timing before placement (see
+:doc:`synthesis`).
 
 PV array
 ~~~~~~~~

@@ -597,8 +597,9 @@ Walker timing
 ``make synth-walk`` synthesizes the walker alone with the stock OpenROAD flow for
 ASAP7 and times it before placement at the slow corner, with the 3.0 ns clock and
 external delays of 20% of the period on inputs and outputs. No path has negative
-slack. The figures below were taken with four walker slots, before partitions
-were released ahead of their grant.
+slack. The figures below were measured on an earlier RTL with four walker slots, which
+did not release partitions ahead of their grant, and are not retaken. The README
+gives the totals of the release RTL.
 
 .. list-table::
    :header-rows: 1
