@@ -160,17 +160,18 @@ of constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of
 the slow (WC) and fast (BC) corners (Synthesis, Layout). Referencing the port delays
 to a flop's clock pin assumes a clock tree balanced across units.
 
-Only the query loader is laid out whole. Every other unit has more than about
-40,000 cells, so it is laid out as its sub-modules, each with the parameters that its parent gives it, or
-at fewer lanes, ports or entries where the RTL has a parameter for that. The reduced
-builds are one of the four read ports and of the four reorder buffers, one of the
-two append dividers, one of the 32 append quantizer lanes, one softmax lane of 32
-(running sum, V-scale multiplier and exp2), one PV accumulator lane of the 128 in a
-row, the sign-count and dot-product trees of one score row, and the write tracker
-at 4 entries of 16. The table lists the builds that have been routed. Each has no
-unrouted net and no router DRC violation, and each but `walk-prefetch` has no
-negative slack. Every valid, ready, busy and interrupt output of a build must be known after reset, and those of the builds that
-drive the top's ports must also be low in reset (Synthesis, Netlist checks).
+Only the query loader is laid out whole. Every other unit has more than about 40,000
+cells, so it is laid out as its sub-modules, each with the parameters that its
+parent gives it, or at fewer lanes, ports or entries where the RTL has a parameter
+for that. The reduced builds are one of the four read ports and of the four reorder
+buffers, one of the two append dividers, one of the 32 append quantizer lanes, one
+softmax lane of 32 (running sum, V-scale multiplier and exp2), one PV accumulator
+lane of the 128 in a row, the sign-count and dot-product trees of one score row, and
+the write tracker at 4 entries of 16. The table lists the builds that have been
+routed. Each has no unrouted net and no router DRC violation, and each but
+`walk-prefetch` has no negative slack. Every valid, ready, busy and interrupt output
+of a build must be known after reset, and those of the builds that drive the top's
+ports must also be low in reset (Synthesis, Netlist checks).
 
 | Build | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Reset from X | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
