@@ -15,9 +15,7 @@ are checked with two Murphi models:
   metadata queues, the requesters' holding slots, the metadata response regions
   and the tracker.
 
-Both are explored exhaustively by rumur. The rules that the models needed are
-listed at the end of this document, together with the cases that each
-counterexample adds to the top-level tests.
+Both are explored exhaustively by rumur.
 
 Running the models
 ------------------
