@@ -136,8 +136,8 @@ Top level
 ---------
 
 ``make synth-top-boxed`` synthesizes ``bza_top`` at ``SYNTH_ROWS`` rows (2 by
-default) with the PV and score rows boxed, from the same row builds. The top-level
-figures below were measured on an earlier RTL and are not retaken. At 2 rows it
+default) with the PV and score rows boxed, from the same row builds. The figures of
+both 2-row builds were measured on an earlier RTL and are not retaken. At 2 rows it
 has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macros,
 and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
 write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
@@ -156,9 +156,8 @@ takes more than 3 hours of Yosys at a peak of 7.7 GB for the flat 2-row top of a
 later RTL, so that top has no netlist.
 
 At 32 rows the boxed top does not fit the 9 GB memory limit of a build, and it has
-no netlist or timing report. Yosys holds the whole design as
-single-bit gates from technology mapping on, while ABC maps one module after
-another in a child process, so the peak of the synthesis step is that of Yosys plus
+no netlist or timing report. Yosys holds the whole design as single-bit gates from
+technology mapping on, while ABC maps one module after another in a child process, so the peak of the synthesis step is that of Yosys plus
 the largest ABC run. The largest modules are the five multipliers of the softmax
 (``bza_mul_add`` in ``u_exp2`` and ``u_vscale``), each 32 lanes wide, and one ABC run
 of such a multiplier takes up to 16 minutes and 3.25 GB. The stages below were
