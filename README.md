@@ -318,10 +318,9 @@ The failing tests below are also listed, each with its reason, in
   younger than 1,024 cycles, and is not proved. The Murphi pipeline model holds one
   port with two regions (Microarchitecture, Burst slots and response regions, and
   Append ordering model, What the models leave out).
-- Some checks have not been seen to fail, and some rules are not checked where they
-  apply. The ready list's assertions `a_lists_alternate`, `a_long_only_ready` and
+- The ready list's assertions `a_lists_alternate`, `a_long_only_ready` and
   `a_ends_ready` and the scoreboard's check against reads of a failed append's
-  unanswered ranges have never fired, the output bursts per combined row are not
+  unanswered ranges have never fired. The output bursts per combined row are not
   asserted, and the scoreboard times its check of reads against pending append
   writes by the address handshake, not by the rise of `arvalid` (Test plan, Checks
   not seen to fail).
