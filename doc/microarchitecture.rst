@@ -1843,13 +1843,13 @@ before its job ends.
 Moving maximum
 ^^^^^^^^^^^^^^
 
-``perf_moving_max`` (ROWS=8) takes 3,681 cycles with the row maximum fixed and 3,681
+``perf_moving_max`` of ``make perf`` (ROWS=8) takes 3,681 cycles with the row maximum fixed and 3,681
 with it moving mid-page, so the move adds no fetch bubble.
 
 Combine beside a decode batch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The decode batch of ``combine_beside_decode`` (ROWS=32, 64 jobs of 1K to 8K tokens,
+The decode batch of ``combine_beside_decode`` in ``make perf`` (ROWS=32, 64 jobs of 1K to 8K tokens,
 partition length 4,096) reads 0.774 tokens per cycle alone and 0.703 beside a job of
 120 partitions and 32 rows that combines, 90.8% of the rate alone. The combine reads
 0.956 beats per cycle from cycle 69,178 to 137,427, and KV is read at 0.621 tokens
