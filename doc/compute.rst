@@ -260,7 +260,8 @@ block.
 
 These figures carry no wire delay. The running-sum loop is the most exposed to it,
 because its select and shift-control nets fan out across all 56 bits. One lane
-placed alone with ``make timing-lane`` has +1.39 ns of slack (see Timing). The PV
+routed alone with ``make pnr-softmax-sum`` has +1.483 ns of slack at the slow corner
+(see Timing). The PV
 accumulators use the same lane. In the PV array at two rows (``make
 synth-pv-rows``) the worst path is the accumulator loop of a lane, from an
 accumulator bit through the shift controls and the 56-bit add back to the
@@ -435,25 +436,26 @@ of it) and the accumulate loop above. The select and shift-control nets of the
 accumulate loop fan out across all 56 bits, so the loop is only meaningful after
 buffering.
 
-One accumulator lane (``bza_acc_lane`` with one lane) is taken through synthesis
-and placement with timing repair in the OpenROAD flow on ASAP7 (RVT cells, slow
-corner, ideal clock, no routing). Its critical path is the loop, from the grow test
-through the shift controls to A.
+One accumulator lane (``bza_acc_lane`` with one lane) is timed on its own at the
+slow corner. Its critical path is the loop, from the grow test through the shift
+controls to A.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20
+   :widths: 40 20 20 20
 
-   * - Result
-     - Value
-   * - cells
+   * - Build
+     - Cells
+     - Worst setup slack at 3.0 ns
+     - Target
+   * - synthesized, before placement
      - 2,648
-   * - area
-     - 300 um\ :sup:`2`
-   * - minimum period
-     - 1.61 ns
-   * - worst slack at 3.0 ns
-     - +1.39 ns
+     - +1.77 ns
+     - ``make timing-lane``
+   * - routed, slow corner
+     - 3,117
+     - +1.483 ns
+     - ``make pnr-softmax-sum``
 
 The whole softmax at 32 rows is timed by ``make synth`` (see Pipelining the
 recurrence).

@@ -1874,35 +1874,35 @@ of sixteen. Every other register of the unit is a flop.
      - Area (um\ :sup:`2`)
      - Macros
    * - read ports and top-level logic
-     - 7,995
-     - 1,380.8
+     - 7,994
+     - 1,381.4
      - 0
    * - reorder buffer (``u_reorder``), each of four
      - 588
      - 4,569.6
      - 16
    * - metadata hub (``u_hub``)
-     - 83,817
-     - 28,362.7
+     - 84,393
+     - 28,408.9
      - 64
    * - KV burst issue (``u_issue``)
-     - 31,010
-     - 4,140.3
+     - 31,074
+     - 4,149.4
      - 0
    * - token merge (``u_merge``)
      - 35,723
      - 5,248.6
      - 0
    * - total
-     - 160,897
-     - 57,411.0
+     - 161,536
+     - 57,466.8
      - 128
 
-The worst slack is +0.74 ns. The path starts at ``meta[0].rsp_ready`` and runs
-through the hub's response-space test, the read grant of a response buffer and the
-release of its region to ``region_busy_q``, 1.63 ns of logic after the input delay.
-An inverter with a fanout of 17 takes 0.53 ns of it, because no net is buffered
-before placement. No endpoint has negative slack.
+The worst slack is +0.81 ns. The path starts at ``meta[3].rsp_ready`` and runs
+through the hub's read-out decision of port 3 to the read register of that port's
+response error buffer (``u_buf_err``), 1.57 ns of logic after the input delay. The
+paths from the same inputs to the release of a region in ``region_busy_q`` follow
+with +0.87 ns. No endpoint has negative slack.
 
 The tracker check ports, the bypass lookup and ``blocks.ready`` are combinational
 paths that leave the unit and return through the tracker, the append path or the
