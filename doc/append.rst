@@ -265,12 +265,12 @@ Neither build has a path with negative slack.
      - registered source beat (``check_data``) through the value check to the
        group maxima (``max_group``)
    * - ``bza_tracker`` (``make synth-tracker``)
-     - 94,536
-     - 10,336.0
+     - 84,588
+     - 9,445.2
      - 0
-     - +1.37 ns
-     - ``write_check.job`` through the match of the checking job's entries and
-       the age matrix to ``write_check.hold``
+     - +1.39 ns
+     - ``read_check[2].last`` through the range compare against every entry to
+       ``read_check[2].hold``, with no register on the path
 
 The bypass buffer takes 389,812 cells of the append build, because its 48 kbit
 are flops behind three read multiplexers. The 32 quantizer lanes and the two
@@ -286,8 +286,8 @@ of slot and token to ``k_data``. It takes 0.57 ns and has +1.23 ns of slack with
 external delays above.
 
 The tracker's check ports are combinational, as the hub and the KV burst issue
-expect. A check takes 0.43 ns from its inputs to ``hold`` in the tracker build, and
-the read checks have nearly the same slack as the write check.
+expect. The slowest check takes 0.41 ns from its inputs to ``hold`` in the tracker
+build, between the 0.6 ns delays of both ports.
 
 Verification
 ------------

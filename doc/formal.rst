@@ -304,22 +304,22 @@ Results
      - 16 entries, 7 read checks
      - 2
      - proved, 28 s
-     - proved, 777 s, with 8 read checks, not retaken on the release RTL
+     - proved, 406 s
    * - ``reorder``
      - 8 slots
      - 12
      - proved, under 1 s
-     - proved, 8 s
+     - proved, 4 s
    * - ``tracker_progress``
      - 16 entries, bound up to 1,023 cycles (63 for ``pdr``)
      - 2
      - proved, 23 s; cover reached at step 21, 32 s
-     - proved, 75 s, with 8 read checks, not retaken on the release RTL
+     - proved, 58 s
    * - ``reorder_progress``
      - 8 slots, bound up to 1,023 cycles (63 for ``pdr``)
      - 12
      - proved, 1 s; cover reached at step 13, 1 s
-     - proved, 57 s
+     - proved, 36 s
 
 The ``kind`` and ``cover`` results are measured by ``make formal``, which takes 46 s
 in all, and the ``pdr`` results by ``make formal-pdr``. Times are wall-clock times.
