@@ -14,8 +14,9 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk`` (333 MHz), and one synchronous, active-low reset,
-``rst_n``. Every register and every control state of the block is reset. While
-``rst_n`` is low:
+``rst_n``, which must be held low for at least 8 cycles. Every register and every
+control state of the block is reset. From the first rising edge of ``clk`` at which
+``rst_n`` is sampled low until ``rst_n`` is sampled high:
 
 * no ready or valid output of any port is asserted (``s_axil_awready``,
   ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, and
@@ -23,9 +24,61 @@ The block has one clock, ``clk`` (333 MHz), and one synchronous, active-low rese
   managers are low), so no port accepts or starts a transfer;
 * ``irq`` is low.
 
-The memory system is reset together with the block, so no transfer is outstanding
-after reset. An AXI4-Lite access that is presented in the first cycle after
-``rst_n`` rises is accepted and completed normally, and sees the reset values.
+Before that first edge the outputs still show the state from before the reset.
+The register manager and the memory system must drive no valid input while
+``rst_n`` is low.
+
+Every register takes its reset value (see Registers), including ``CTRL``, the ring
+indices, the configuration, ``IRQ_STATUS``, the counters, the first-error log and the
+append-failed flags, and the job table and the count of uncounted records are
+emptied. No register keeps its value across
+a reset.
+
+First cycles after reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ready outputs are registered, so in the first cycle after ``rst_n`` is sampled
+high they may still be low. An AXI4-Lite access presented in that cycle is held by the
+manager as the protocol requires, and is then completed normally. A read returns the
+reset value, and a write takes effect as at any later time. This holds for a doorbell
+(a write to ``DESC_PROD``) as well, also while ``ENABLE`` is 0. The block
+issues no transfer on any manager port until ``ENABLE`` is set and ``DESC_PROD``
+differs from ``DESC_CONS``. Its first read burst then starts at ``DESC_BASE``, with
+the descriptor of index 0.
+
+Reset in mid-operation
+~~~~~~~~~~~~~~~~~~~~~~
+
+A reset abandons every transaction that is outstanding at its first edge. The block
+may stop a write burst before its last W beat, it takes no further R beat or B
+response of a transaction issued before the reset, and an AXI4-Lite access in
+progress receives no response. After the reset the block cannot tell a late beat of
+an abandoned transaction from a beat of a new one, so the memory system on the five
+manager ports and the register manager must be reset together with the block, or
+must drop every transaction that the block issued before the reset without
+presenting a beat or response of it afterwards.
+
+The memory that the block writes for a job is undefined after a reset that found the
+job in the job table. This covers the job's outputs, log-sum-exp words and scratch
+area, and the lines and scale pairs of its append. The block writes no other memory
+apart from completion records, so descriptors, block tables, Q, source tokens and the
+scale pairs of pages that no such job appends into are unchanged. A record is written
+as one beat, so a ring slot that a record write was reaching at the reset holds either
+that whole record or its old contents. Every record that software finds in the ring
+is therefore valid, and an append is committed only when its record says so.
+
+Before it sets ``ENABLE`` again, software must:
+
+#. take the records that the completion ring holds, which it finds by their phase
+   bits as in normal operation;
+#. clear the phase bits of the completion ring, because ``CPL_PROD`` restarts at 0
+   with phase 1 and a stale record of an odd pass would look new;
+#. program the ring bases and sizes, the configuration registers and the interrupt
+   registers again;
+#. place descriptors from index 0 again, because ``DESC_PROD`` and ``DESC_CONS`` are 0;
+#. resubmit every job that has no record, and for each sequence append again from its
+   first append that is not reported committed. The append-failed flags are clear
+   after reset, so these jobs need no ``SEQ_CLEAR``.
 
 Ports
 -----
@@ -43,7 +96,7 @@ All ports are sampled on the rising edge of ``clk``.
    * - ``s_axil_awaddr``, ``s_axil_araddr``
      - in
      - 12
-     - byte address within the 4 KB register window
+     - byte address within the 4 KB register window, bits 1:0 zero
    * - ``s_axil_awvalid``, ``s_axil_awready``
      - in, out
      - 1
@@ -125,7 +178,7 @@ All ports are sampled on the rising edge of ``clk``.
    * - ``awaddr``, ``awlen``, ``awsize``, ``awburst``
      - out
      - 64, 8, 3, 2
-     - awsize 6, INCR
+     - awlen 0 to 31, awsize 6, INCR
    * - ``awvalid``, ``awready``
      - out, in
      - 1
@@ -160,6 +213,19 @@ All ports are sampled on the rising edge of ``clk``.
      - 1
      - level, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
 
+.. list-table:: Parameter of ``bza_top``
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Name
+     - Default
+     - Notes
+   * - ``ROWS``
+     - 32
+     - query rows of the block, 32 or 8. The build with 8 rows serves jobs with
+       n = 1 only. A job with 8n above ``ROWS`` must not be submitted to it,
+       because its status and outputs are not defined.
+
 Bus rules
 ~~~~~~~~~
 
@@ -170,23 +236,40 @@ lanes ``araddr mod 64`` to ``araddr mod 64 + 7``. Each read manager has at most 
 bursts outstanding (address accepted, last beat not yet received). Of those, at
 most 4 carry IDs 8 to 15, so at least 4 are always available to KV bursts. No two
 outstanding bursts on one port share an ID. Beats of different IDs may be returned
-in any order and interleaved. The block asserts ``rready`` in every cycle after
-reset, because space for every burst is reserved before its address is issued.
+in any order and interleaved. The block asserts ``rready`` in every cycle from the
+second cycle after reset on, because space for every burst is reserved before its
+address is issued.
 
 Writes use 64-byte beats (``awsize`` 6) that start on a 64-byte boundary. W beats
-follow the order of their AW requests. Write bursts with one AWID may be
-outstanding several at a time, and the block makes no assumption about the order
-of B responses across IDs.
+follow the order of their AW requests. The last W beat of a burst is sent within 64
+cycles of the burst's AW handshake, not counting cycles in which ``wready`` is low
+while ``wvalid`` is high. Write bursts with one AWID may be outstanding several at a
+time, and the block makes no assumption about the order of B responses across IDs.
+From the second cycle after reset on, ``bready`` is high in every cycle in which
+``bvalid`` is high, so a write response is never held off. ``bready`` may be low
+while ``bvalid`` is low.
+
+Each completion record is written as its own burst of one beat with ``awid`` 1,
+whose strobes cover exactly the record's 16-byte slot. Every other write burst
+carries data of one job only.
 
 An ``rresp`` or ``bresp`` of SLVERR or DECERR is an error of the job that issued
-the transfer. EXOKAY is treated as OKAY.
+the transfer, apart from the response to a completion record (see Completion ring).
+EXOKAY is treated as OKAY.
 
 Registers
 ---------
 
-Registers are 32 bits wide at 4-byte aligned offsets. Addresses not listed read
-as zero and ignore writes. "RW" registers read back what was written. "W1C" bits
-are cleared by writing 1. "WO" registers read as zero.
+Registers are 32 bits wide at 4-byte aligned offsets. Addresses not listed, and bits
+outside the fields listed for a register, read as zero and ignore writes. "RW"
+registers read back what was last written, and a write of a value that a register
+ignores leaves it unchanged. "RO" registers ignore writes. "W1C" bits are cleared by
+writing 1, and writing 0 leaves them unchanged. "WO" registers read as zero.
+
+Byte strobes are honoured, so a write changes only the bytes whose strobes are set.
+The effect of a partial write to ``DESC_PROD``, ``CPL_CONS``, ``ABORT`` or
+``SEQ_CLEAR`` is not defined, so software writes them with every strobe of their
+field set.
 
 .. list-table::
    :header-rows: 1
@@ -207,8 +290,10 @@ are cleared by writing 1. "WO" registers read as zero.
      - RW
      - 0
      - bit 0 ``ENABLE``: descriptors are fetched while set. Bit 1 ``RING_RESET``
-       (WO): writing 1 while ``ENABLE`` is 0 and ``STATUS.IDLE`` is 1 sets
-       ``DESC_PROD``, ``DESC_CONS``, ``CPL_PROD`` and ``CPL_CONS`` to 0.
+       (WO): writing 1 while ``ENABLE`` reads 0 and ``STATUS.IDLE`` is 1 sets
+       ``DESC_PROD``, ``DESC_CONS``, ``CPL_PROD`` and ``CPL_CONS`` to 0 and leaves
+       every other register unchanged. A write with both bits set then starts
+       fetching from index 0.
    * - 0x008
      - ``STATUS``
      - RO
@@ -229,32 +314,33 @@ are cleared by writing 1. "WO" registers read as zero.
      - ``DESC_PROD``
      - RW
      - 0
-     - producer index (16 bits, free running); a write is the doorbell
+     - producer index, bits 15:0, free running. A write is the doorbell.
    * - 0x020
      - ``DESC_CONS``
      - RO
      - 0
-     - consumer index (16 bits): descriptors fetched so far
+     - consumer index, bits 15:0: descriptors fetched so far
    * - 0x030, 0x034
      - ``CPL_BASE_LO``, ``_HI``
      - RW
      - 0
-     - completion ring base, 64-byte aligned
+     - completion ring base, 64-byte aligned (bits 5:0 read as 0)
    * - 0x038
      - ``CPL_SIZE``
      - RW
      - 1
-     - log2 of the completion ring's entry count, 1 to 15
+     - log2 of the completion ring's entry count, 1 to 15 (other values are
+       ignored)
    * - 0x03C
      - ``CPL_PROD``
      - RO
      - 0
-     - completion producer index (16 bits): records written and acknowledged
+     - completion producer index, bits 15:0: records written and acknowledged
    * - 0x040
      - ``CPL_CONS``
      - RW
      - 0
-     - completion consumer index (16 bits), written by software
+     - completion consumer index, bits 15:0, written by software
    * - 0x050
      - ``IRQ_STATUS``
      - W1C
@@ -264,24 +350,24 @@ are cleared by writing 1. "WO" registers read as zero.
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - enables for the ``IRQ_STATUS`` bits
+     - bits 2:0, enables for the ``IRQ_STATUS`` bits
    * - 0x058
      - ``IRQ_COAL_COUNT``
      - RW
      - 1
-     - records per completion interrupt, 16 bits (0 acts as 1)
+     - records per completion interrupt, bits 15:0 (0 acts as 1)
    * - 0x05C
      - ``IRQ_COAL_TIMER``
      - RW
      - 0
-     - cycles from the first uncounted record to a completion interrupt, 24 bits
+     - cycles from the first uncounted record to a completion interrupt, bits 23:0
        (0 disables the timer)
    * - 0x060
      - ``PART_LEN``
      - RW
      - 4096
-     - partition length in tokens: a multiple of 16 from 16 to 131072; other
-       values are ignored
+     - partition length in tokens, a multiple of 16 from 16 to 131072 (other
+       values are ignored)
    * - 0x064
      - ``SOFTMAX_SCALE``
      - RW
@@ -296,37 +382,38 @@ are cleared by writing 1. "WO" registers read as zero.
      - ``POOL_PAGES``
      - RW
      - 0
-     - number of 2 KB pages in the KV pool
+     - number of 2 KB pages in the KV pool, 32 bits
    * - 0x074, 0x078
      - ``SCALE_BASE_LO``, ``_HI``
      - RW
      - 0
-     - scale table base, 64-byte aligned
+     - scale table base, 64-byte aligned (bits 5:0 read as 0)
    * - 0x07C
      - ``KV_HEADS``
      - RW
      - 1
-     - KV head count H, 1 to 255 (0 is ignored)
+     - KV head count H, bits 7:0, 1 to 255 (0 is ignored)
    * - 0x080
      - ``ABORT``
      - WO
-     -
+     - 0
      - bits 15:0: descriptor index of the job to abort
    * - 0x084
      - ``SEQ_CLEAR``
      - WO
-     -
+     - 0
      - bits 7:0: sequence whose append-failed flag is cleared
    * - 0x100
      - ``ERR_CODE``
      - RO
      - 0
-     - status of the first failed job since the last ``ERR_CLEAR`` (0: none)
+     - bits 7:0, status of the first failed job since the last ``ERR_CLEAR`` or
+       reset (0: none)
    * - 0x104
      - ``ERR_DESC``
      - RO
      - 0
-     - its descriptor index
+     - bits 15:0, its descriptor index
    * - 0x108, 0x10C
      - ``ERR_ADDR_LO``, ``_HI``
      - RO
@@ -334,11 +421,12 @@ are cleared by writing 1. "WO" registers read as zero.
      - the faulting address: the block-table entry (TABLE_FAULT), the scale
        (SCALE_FAULT, the pair address plus 4 when the V scale is the bad one),
        the first address of the failing burst (READ_ERROR, WRITE_ERROR) or, for a
-       descriptor whose read failed, the descriptor's own address, else 0
+       descriptor whose read failed, the descriptor's own address. It is 0 for
+       every other status.
    * - 0x110
      - ``ERR_CLEAR``
      - WO
-     -
+     - 0
      - any write clears the first-error log
    * - 0x200 to 0x21C
      - counters
@@ -376,11 +464,22 @@ are cleared by writing 1. "WO" registers read as zero.
    * - 0x218
      - completion records written with status WRITE_ERROR
    * - 0x21C
-     - ``ABORT`` writes that took effect
+     - jobs reached by an ``ABORT`` write (see Abort), each counted once
+
+The counters wrap at 2^32 and are cleared only by reset. A record counts in the
+counters of its status when its write response returns, also when that response is
+an error.
+
+The first-error log takes the first failure in the order in which failures reach the
+job table, which is not the order of the records. Every status other than OK counts,
+DEPENDENCY and ABORTED included. When two jobs fail in the same cycle, which of them
+is logged is not defined.
 
 ``JOB_STATUS`` n shows job table entry n: bits 15:0 the descriptor index, bits
 23:16 the status so far, bits 26:24 the state (0 free, 1 queued, 2 running, 3
 ending, 4 done and waiting for its record), bit 31 set when the entry is in use.
+The entry that a job takes is not defined. Bits 30:0 of an entry whose bit 31 is
+clear are not defined, apart from reading 0 after reset.
 
 Configuration registers (``PART_LEN``, ``SOFTMAX_SCALE``, ``POOL_*``, ``SCALE_BASE_*``
 and ``KV_HEADS``) are copied into a job when its descriptor is validated. A write
@@ -388,7 +487,35 @@ takes effect for every descriptor validated after the write's response. Which of
 the descriptors already announced by the doorbell see the new value is not
 defined, so software that needs a clean boundary clears ``ENABLE`` and waits for
 ``STATUS.IDLE`` first. Writes to ``DESC_BASE``, ``DESC_SIZE``, ``CPL_BASE`` and
-``CPL_SIZE`` are ignored while ``ENABLE`` is set.
+``CPL_SIZE`` are ignored while ``ENABLE`` is set. Software must change them only
+while ``STATUS.IDLE`` is 1 as well, because otherwise the ring that the remaining
+descriptor reads and records use is not defined.
+
+Accesses that meet
+~~~~~~~~~~~~~~~~~~
+
+The slave can be presented with a read and a write in the same cycle. Their order is
+free, so a read of the register that the write changes returns either its whole
+value from before the write or its whole value after it. Software that needs the new
+value waits for the write response before it reads.
+
+When a software write and an update by the block meet on one register, no event of
+the block is lost:
+
+* A W1C write to ``IRQ_STATUS`` clears only the events set before it. A write that is
+  accepted before the record write response that raises ``COMPLETION`` or
+  ``JOB_ERROR`` leaves that bit set.
+* ``ERR_CLEAR`` clears the log before a failure of the same cycle is logged. A
+  failure whose error response is taken after the ``ERR_CLEAR`` write is accepted is
+  therefore logged, unless another failure reaches the log before it.
+* ``SEQ_CLEAR`` clears the flag before an append failure of the same cycle sets it,
+  so the flag of such a failure stays set.
+* A doorbell is checked against a ``DESC_CONS`` no older than the value returned by
+  any read of ``DESC_CONS`` accepted before the doorbell. A doorbell that software
+  computes from such a read is therefore never refused.
+* The slots that a ``CPL_CONS`` write frees are used from the cycle after the write
+  is accepted at the earliest, and a record is never issued into a slot that software
+  has not yet freed.
 
 Rings and interrupts
 --------------------
@@ -401,50 +528,95 @@ index i (a 16-bit free-running number) is at ``DESC_BASE + 64 * (i mod 2^DESC_SI
 Software writes descriptors, then writes the new producer index to ``DESC_PROD``.
 While ``ENABLE`` is set the block fetches the descriptors from ``DESC_CONS`` up to
 ``DESC_PROD`` in index order and advances ``DESC_CONS`` as each one is read, after
-which its ring entry may be rewritten. A doorbell write with
-``(DESC_PROD - DESC_CONS) mod 2^16`` above the ring size is ignored and sets
-``IRQ_STATUS.RING_ERROR``. A descriptor is fetched only while the job table has a
-free entry for it. Several descriptors may be fetched in one burst and ahead of
-need. An error response on one beat of such a burst fails only the descriptor of
-that beat, and the other descriptors of the burst are processed normally.
+which its ring entry may be rewritten. Each announced descriptor is read exactly
+once. A doorbell written while ``ENABLE`` is 0 is stored, and the fetch starts when
+``ENABLE`` is set. Clearing ``ENABLE`` stops the issue of further descriptor reads,
+and the descriptors of reads already issued are processed normally.
+
+A doorbell write with ``(DESC_PROD - DESC_CONS) mod 2^16`` above the ring size is
+ignored and sets ``IRQ_STATUS.RING_ERROR``. A difference equal to the ring size is
+a full ring and is accepted, and a difference of 0 is an empty ring. Because a ring
+has at most 2^15 entries, the two never meet. Software must not move ``DESC_PROD``
+back, because the descriptors that such a doorbell withdraws may already have been
+read, and which of them run is not defined. Software must not rewrite an announced
+entry before ``DESC_CONS`` has passed it.
+
+A descriptor is fetched only while the job table has a free entry for it. Several
+descriptors may be fetched in one burst and ahead of need. An error response on one
+beat of such a burst fails only the descriptor of that beat, and the other
+descriptors of the burst are processed normally.
 
 Completion ring
 ~~~~~~~~~~~~~~~
 
 Each job ends with exactly one 16-byte completion record, written to
 ``CPL_BASE + 16 * (CPL_PROD mod 2^CPL_SIZE)``. ``CPL_PROD`` advances when the
-record's write response returns. Records of one sequence are written in
+record's write response returns. The phase bit of the record written at index c
+(the value of ``CPL_PROD`` that names its slot) is 1 when bit ``CPL_SIZE`` of c is 0,
+and 0 otherwise. A record is issued only after every write of its job has its
+response, and no write of the job follows it. Records of one sequence are written in
 descriptor order, after every older record of the sequence. The record of a
 descriptor whose read returned an error waits for no sequence, because the
 descriptor has no readable sequence number. Records of different
-sequences are independent, so the ring as a whole is not in descriptor order. A
-record is written only while ``(CPL_PROD - CPL_CONS) mod 2^16`` is below the ring
-size; while the ring is full,
-ended jobs wait in the job table and no record is lost. A record whose write
-returns an error is not retried: ``CPL_PROD`` still advances, and
-``IRQ_STATUS.RING_ERROR`` is set.
+sequences are independent, so the ring as a whole is not in descriptor order.
+
+A record is issued only while ``(I - CPL_CONS) mod 2^16`` is below the ring size,
+where I is the number of records issued so far (I equals ``CPL_PROD`` while no
+record write is outstanding). While the ring is full, ended jobs wait in the
+job table and no record is lost. Software moves ``CPL_CONS`` forward only, to a value
+c with ``(CPL_PROD - c) mod 2^16`` at most the ring size. Any other value is a
+software error, after which records may be written over unread ones or wait without
+end.
+
+A record whose write returns an error is not retried. ``CPL_PROD`` still advances,
+and ``IRQ_STATUS.RING_ERROR`` is set.
 
 Interrupts
 ~~~~~~~~~~
 
-``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Every record
-write response increments an internal count of uncounted records. When the count
-reaches ``IRQ_COAL_COUNT`` (0 acts as 1), ``IRQ_STATUS.COMPLETION`` is set and the
-count returns to 0. When ``IRQ_COAL_TIMER`` is nonzero and the count has been
-nonzero for ``IRQ_COAL_TIMER`` cycles since the first record it counts,
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. After a register
+write that changes ``IRQ_STATUS`` or ``IRQ_ENABLE``, or a doorbell that sets
+``RING_ERROR``, ``IRQ_STATUS`` and ``irq`` show the new value within 4 cycles of the
+write response.
+
+Every record write response, also one with an error, increments an internal count of
+uncounted records. When the count is at least ``IRQ_COAL_COUNT`` (0 acts as 1),
+``IRQ_STATUS.COMPLETION`` is set and the count returns to 0. A value of
+``IRQ_COAL_COUNT`` that is written below the records already counted therefore sets
+``COMPLETION`` no later than with the next record write response.
+When ``IRQ_COAL_TIMER`` is nonzero and the count has been nonzero for
+``IRQ_COAL_TIMER`` cycles since the write response of the first record it counts,
 ``COMPLETION`` is set and the count returns to 0. ``JOB_ERROR`` is set by the write
 response of any record whose status is not OK, without coalescing. Interrupt bits
-are therefore raised only after the record they announce is in memory.
+are therefore raised only after the record they announce is in memory. A bit is set,
+and ``irq`` rises if the bit is enabled, within 16 cycles of the write response that
+sets it or of the end of the timer's period.
 
 Abort
 ~~~~~
 
-A write of i to ``ABORT`` aborts the job with descriptor index i if that job is in
+A write of i to ``ABORT`` reaches the job with descriptor index i if that job is in
 the job table and its record is not yet committed. The job then ends with status
-ABORTED unless it already has another error status. A job's record is committed
-in the cycle in which the block selects it for writing. An abort that arrives in
-that cycle or later, or that names an index not in the job table, has no effect.
-An abort never cancels an append whose tracker entries are already reserved.
+ABORTED unless it already has another error status. The abort marks the job in the
+cycle after the write is accepted (the cycle of the later of its AW and W
+handshakes). A job's record is committed in the cycle in which the block selects it
+for writing. An abort whose mark falls in that cycle or later, or that names an
+index not in the job table, has no effect. An abort never cancels an append whose
+tracker entries are already reserved. The abort counter (0x21C) counts each job that
+an abort reaches once, however many ``ABORT`` writes name it, and also when the job
+ends with an earlier error status.
+
+The commit cycle is not visible at the ports. Seen from the ports, with the job in the
+job table (its ``JOB_STATUS`` entry in use) when the ``ABORT`` write is accepted:
+
+* an abort accepted before the handshake of the job's last write response reaches
+  the job;
+* an abort accepted in or after the cycle of the AW handshake of the job's record has
+  no effect;
+* an abort accepted between the two may have either outcome.
+
+A job that ends without issuing any write, such as one with DESC_INVALID, has only
+the second of these bounds.
 
 Memory formats
 --------------
@@ -507,8 +679,9 @@ Descriptor
 
 A descriptor is invalid, and its job ends with DESC_INVALID without any further
 memory access, when ``qtok`` is 0 or above 4, ``len`` is below ``qtok`` or above
-131072, ``kv_head`` is not below ``KV_HEADS``, a checked pointer is not 64-byte
-aligned, or ``SOFTMAX_SCALE`` is not a positive normal FP32 value.
+131072, ``kv_head`` is not below ``KV_HEADS``, ``table_ptr``, ``query_ptr``,
+``out_ptr`` or a checked ``scratch_ptr`` or ``source_ptr`` is not 64-byte aligned, or
+``SOFTMAX_SCALE`` is not a positive normal FP32 value.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -530,6 +703,9 @@ Completion record
      - 0
      - append committed: the job's appended tokens and scales are in memory
    * - 3
+     - 6:1
+     - zero
+   * - 3
      - 7
      - phase: 1 on the first pass through the ring, inverted on every wrap
    * - 4
@@ -541,6 +717,11 @@ Completion record
    * - 12
      - 31:0
      - zero
+
+The append-committed bit and the saturation count are 0 for a job without
+``append``. The record of a descriptor whose read returned an error has status
+READ_ERROR, the append-committed bit and saturation count 0, and an undefined tag,
+because the block could not read the descriptor.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -671,8 +852,9 @@ Operation
 Partitions
 ~~~~~~~~~~
 
-A job with context length L and partition length P (``PART_LEN`` at validation)
-has ceil(L / P) partitions. Partition k covers positions kP to min((k + 1)P, L) - 1.
+A job with context length L and partition length Lp (``PART_LEN`` at validation)
+has P = ceil(L / Lp) partitions. Partition k covers positions k Lp to
+min((k + 1) Lp, L) - 1.
 A job with one partition writes its output directly. A job with more than one
 writes a partial per partition and then combines them.
 
@@ -723,7 +905,11 @@ append (block-table entries, source tokens, and a tail scale-pair read that wait
 for an older job's scale write). The mark takes effect at most 16 cycles after the
 handshake of the read beat or write response that fails the append. A read of a
 marked job whose ``arvalid`` rises within those 16 cycles was issued before the
-mark, and no read of a marked job rises later. A job that is aborted or fails otherwise after
+mark, and no read of a marked job rises later. For the other failures of an append
+(a bad block-table entry or tail scale pair, and a failure of its job before the
+reservation, an abort included) the younger jobs are marked at the latest when the
+record of the failed append's job is written. A job that is
+aborted or fails otherwise after
 its append has reserved its tracker entries still issues its source and tail
 scale-pair reads, but a job that fails before the reservation issues neither,
 because both follow the reservation. Reads that a marked job issued before the mark stand,
@@ -731,7 +917,10 @@ so it may have read KV data and ranges that the failed append reserved, but neve
 such a range before that range's write had returned OKAY. While the flag is set,
 every job of the sequence that is younger than the failed append, including jobs
 that are still waiting, ends with DEPENDENCY without reading KV data. Older jobs of
-the sequence are not affected. ``SEQ_CLEAR`` clears the flag.
+the sequence are not affected. ``SEQ_CLEAR`` clears the flag. Software must write it
+only when no job of the sequence that is younger than the failed append is in the
+job table or announced, because such a job may then end with DEPENDENCY or run.
+Jobs announced after the clear run normally.
 
 A job that is aborted and also marked ends with the status that reached it first.
 The mark follows the failure of the older append by a fixed internal delay, so the
@@ -754,8 +943,13 @@ writes that were issued (0 when the append failed before any write). An invalid
 descriptor never sets an append-failed flag. Source values are not flushed, so
 subnormal BF16 source values are quantized as they are, and R keeps IEEE
 subnormals. Two appends of one sequence that write the same line (a
-rewritten draft token) are written in descriptor order: the younger write is
-issued only after the older write's response.
+rewritten draft token) are written in descriptor order, and the younger write is
+issued only after the older write's response. Two appends that open the same page
+write its scale pair in the same way, so the younger scale stays. The lines of the
+page that only the older append wrote keep the bytes that it quantized with its own
+scale, and software that rewrites an opening position must rewrite the rest of the
+page as well. Appends of two sequences into one page are a software error, and the
+data of that page is then undefined.
 
 Numerics
 --------
@@ -1024,11 +1218,23 @@ resource.
 
    * - Requests
      - Outcome
+   * - read and write of one register in the same cycle
+     - Order free, and the read returns the whole old or the whole new value (see
+       Accesses that meet).
+   * - software write and block update of one register
+     - No event of the block is lost (see Accesses that meet).
    * - doorbell and descriptor fetch
      - A descriptor is read only after the doorbell write that announces it has
        been accepted. Software must write the descriptor before the doorbell.
        Descriptors are validated in index order. The reads of announced
-       descriptors may be issued in any order.
+       descriptors may be issued in any order, each exactly once, and an announced
+       entry must not be rewritten before ``DESC_CONS`` passes it.
+   * - ring wrap and full ring
+     - A ring is full at a difference of its size and empty at 0, whatever the
+       wrap (see Descriptor ring and Completion ring).
+   * - abort and descriptor fetch
+     - An abort of a descriptor that is announced but not yet in the job table has
+       no effect.
    * - jobs of different sequences
      - Independent. Their partitions may interleave and their records may be
        written in any order.
@@ -1037,6 +1243,9 @@ resource.
        sequence has reserved its tracker entries. A read of the later job that
        overlaps a write of the earlier job's append returns the written data. If
        the earlier append fails, the later job ends with DEPENDENCY.
+   * - appends of one sequence to one position or one page
+     - Written in descriptor order, each write after the older write's response
+       (see Appends).
    * - append writes and reads of the same line or scale pair
      - A line is the 64-byte line of a KV read and a scale pair the 8-byte pair
        of a scale-pair read. The block never writes a block table. A read by a
@@ -1050,14 +1259,18 @@ resource.
    * - completion records of one sequence
      - Written in descriptor order, whatever order the jobs end in.
    * - abort and completion
-     - Decided by the commit cycle (see Abort).
+     - Decided by the commit cycle, with the bounds seen at the ports given in
+       Abort.
+   * - reset and outstanding transactions
+     - Every transaction is abandoned, and the memory that jobs in the table write
+       is undefined (see Reset in mid-operation).
    * - completion ring full
      - Records wait, no record is lost or reordered, and descriptor fetch stops
        when the job table is full.
    * - register writes while jobs run
      - Configuration is copied per job at validation (see Registers).
    * - software writes to KV pages, tables or Q of a running job
-     - Undefined data for that job; no effect on other jobs.
+     - Undefined data for that job and no effect on other jobs.
    * - partial writes and combine reads of one job
      - Every partial write is acknowledged before the first combine read of the
        job, so the combine reads what the partitions wrote (see Combining
