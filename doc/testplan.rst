@@ -138,6 +138,55 @@ Not covered
      - No test has a K scale whose significand makes ``RNE_32(sig_q * m_K)`` carry
        out. The case needs a scale chosen for the softmax scale in use.
 
+Reset, registers and rings
+--------------------------
+
+These tests of the CI list check the rules of the Interface specification for
+reset, the first cycles after it, register accesses and the rings. A rule that no
+test names here has no test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule (Interface specification)
+     - Tests
+   * - outputs low in reset, reset values of every register (Clock and reset,
+       Registers)
+     - ``reg_reset_values`` at both builds, and the reset check of the harness in
+       every test
+   * - an access in the first cycle after reset (First cycles after reset)
+     - ``reset_first_cycle_access``, ``reset_mid_traffic``, ``ahead_reset_middle``
+   * - no transfer after reset without a job (First cycles after reset)
+     - ``ahead_reset_middle``
+   * - reset in mid-operation, then a fresh queue (Reset in mid-operation)
+     - ``reset_mid_traffic``, ``reset_mid_traffic_appends``,
+       ``combine_reset_middle``, ``combine_reset_sweep``, ``ahead_reset_middle``
+   * - append-failed flags cleared by reset (Reset in mid-operation)
+     - ``ahead_reset_middle``, ``reset_mid_traffic_appends``
+   * - ``rready`` from the second cycle after reset, AW to ``wlast`` within 64
+       cycles (Bus rules)
+     - the channel checks of the harness in every test (Channel waits)
+   * - record bursts, a record after every write of its job, room counted over
+       records issued, phase bit (Bus rules, Completion ring)
+     - the scoreboard in every test, ``ring_wrap``, ``completion_ring_full``
+   * - read-back, ignored values and strobes (Registers)
+     - ``reg_readback``
+   * - doorbell while ``ENABLE`` is 0, full ring accepted, overrun refused
+       (Descriptor ring)
+     - ``doorbell_ring_error``
+   * - ``RING_RESET`` only while disabled and idle (Registers)
+     - ``ring_reset``, ``ring_reset_while_busy``
+   * - interrupt latencies and coalescing (Interrupts)
+     - ``irq_coalesce_count``, ``irq_coalesce_timer``, ``irq_job_error``,
+       ``irq_enable_level``
+   * - record of a failed descriptor read (Completion record)
+     - ``desc_read_error``, ``desc_read_error_alone``
+   * - abort bounds seen at the ports (Abort)
+     - ``ahead_abort_sweep``, ``abort_commit_race``, ``abort_no_effect``
+   * - first-error log (Registers)
+     - ``error_log_first_and_clear``, ``counters_and_status``
+
 Long combines, append overlap and hazards
 -----------------------------------------
 
@@ -412,8 +461,10 @@ read port must be high in every cycle from the second cycle after reset on, and 
 first low cycle of each stretch is an error. Every write burst must see its ``wlast``
 handshake within 64 cycles of its AW handshake, not counting the cycles in which the
 memory model withholds ``wready`` from a valid beat. ``bready`` is watched in the same
-way as ``rready``, but because the specification does not yet require it in every
-cycle, a low cycle is counted and reported as a warning, not as an error. Each bench
+way as ``rready``, but a low cycle is counted and reported only as a warning. The
+specification requires ``bready`` only in the cycles in which ``bvalid`` is high.
+Each bench counts these cycles apart in the line that it prints when it ends, and
+no check fails on them yet. Each bench
 prints its longest AW-to-``wlast`` wait when it ends. These tests of the CI list aim
 at the cases where a response or a write could wait inside the block.
 
