@@ -30,9 +30,8 @@ The register manager and the memory system must drive no valid input while
 
 Every register takes its reset value (see Registers), including ``CTRL``, the ring
 indices, the configuration, ``IRQ_STATUS``, the counters, the first-error log and the
-append-failed flags, and the job table and the count of uncounted records are
-emptied. No register keeps its value across
-a reset.
+append-failed flags. The job table and the count of uncounted records are emptied.
+No register keeps its value across a reset.
 
 First cycles after reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -69,14 +68,14 @@ is therefore valid, and an append is committed only when its record says so.
 
 Before it sets ``ENABLE`` again, software must:
 
-#. take the records that the completion ring holds, which it finds by their phase
-   bits as in normal operation;
-#. clear the phase bits of the completion ring, because ``CPL_PROD`` restarts at 0
-   with phase 1 and a stale record of an odd pass would look new;
-#. program the ring bases and sizes, the configuration registers and the interrupt
-   registers again;
-#. place descriptors from index 0 again, because ``DESC_PROD`` and ``DESC_CONS`` are 0;
-#. resubmit every job that has no record, and for each sequence append again from its
+#. Take the records that the completion ring holds, which it finds by their phase
+   bits as in normal operation.
+#. Clear the phase bits of the completion ring, because ``CPL_PROD`` restarts at 0
+   with phase 1 and a stale record of an odd pass would look new.
+#. Program the ring bases and sizes, the configuration registers and the interrupt
+   registers again.
+#. Place descriptors from index 0 again, because ``DESC_PROD`` and ``DESC_CONS`` are 0.
+#. Resubmit every job that has no record, and for each sequence append again from its
    first append that is not reported committed. The append-failed flags are clear
    after reset, so these jobs need no ``SEQ_CLEAR``.
 
@@ -437,7 +436,7 @@ field set.
      - ``SEQ_FAILED0`` to ``7``
      - RO
      - 0
-     - append-failed flags; sequence s is bit s mod 32 of register s / 32
+     - append-failed flags, sequence s at bit s mod 32 of register floor(s / 32)
    * - 0x400 to 0x4FC
      - ``JOB_STATUS0`` to ``63``
      - RO
@@ -510,9 +509,9 @@ the block is lost:
   therefore logged, unless another failure reaches the log before it.
 * ``SEQ_CLEAR`` clears the flag before an append failure of the same cycle sets it,
   so the flag of such a failure stays set.
-* A doorbell is checked against a ``DESC_CONS`` no older than the value returned by
-  any read of ``DESC_CONS`` accepted before the doorbell. A doorbell that software
-  computes from such a read is therefore never refused.
+* A doorbell is checked against a value of ``DESC_CONS`` at least as new as the one
+  returned by any read of ``DESC_CONS`` answered before the doorbell is accepted. A
+  doorbell that software computes from such a read is therefore never refused.
 * The slots that a ``CPL_CONS`` write frees are used from the cycle after the write
   is accepted at the earliest, and a record is never issued into a slot that software
   has not yet freed.
@@ -609,11 +608,11 @@ ends with an earlier error status.
 The commit cycle is not visible at the ports. Seen from the ports, with the job in the
 job table (its ``JOB_STATUS`` entry in use) when the ``ABORT`` write is accepted:
 
-* an abort accepted before the handshake of the job's last write response reaches
-  the job;
-* an abort accepted in or after the cycle of the AW handshake of the job's record has
-  no effect;
-* an abort accepted between the two may have either outcome.
+* An abort accepted before the handshake of the job's last write response reaches
+  the job.
+* An abort accepted in or after the cycle of the AW handshake of the job's record has
+  no effect.
+* An abort accepted between the two may have either outcome.
 
 A job that ends without issuing any write, such as one with DESC_INVALID, has only
 the second of these bounds.
