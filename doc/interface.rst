@@ -36,12 +36,11 @@ No register keeps its value across a reset.
 First cycles after reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ready outputs are registered, so in the first cycle after ``rst_n`` is sampled
-high they may still be low. An AXI4-Lite access presented in that cycle is held by the
-manager as the protocol requires, and is then completed normally. A read returns the
-reset value, and a write takes effect as at any later time. This holds for a doorbell
-(a write to ``DESC_PROD``) as well, also while ``ENABLE`` is 0. The block
-issues no transfer on any manager port until ``ENABLE`` is set and ``DESC_PROD``
+The register slave accepts an access presented in the first cycle after ``rst_n`` is
+sampled high in that cycle, and completes it as at any later time (see Registers). A
+read returns the reset value, and a write takes effect. This holds for a doorbell (a
+write to ``DESC_PROD``) as well, also while ``ENABLE`` is 0. The block issues no
+transfer on any manager port until ``ENABLE`` is set and ``DESC_PROD``
 differs from ``DESC_CONS``. Its first read burst then starts at ``DESC_BASE``, with
 the descriptor of index 0.
 
@@ -260,10 +259,16 @@ Registers
 ---------
 
 Registers are 32 bits wide at 4-byte aligned offsets. Addresses not listed, and bits
-outside the fields listed for a register, read as zero and ignore writes. "RW"
+outside the fields listed for a register, read as zero and ignore writes. ``DESC_SIZE``,
+``CPL_SIZE`` and ``PART_LEN`` are the exception, because their whole 32-bit value is
+checked, so a value with any bit set outside the legal range is ignored. "RW"
 registers read back what was last written, and a write of a value that a register
 ignores leaves it unchanged. "RO" registers ignore writes. "W1C" bits are cleared by
 writing 1, and writing 0 leaves them unchanged. "WO" registers read as zero.
+
+When no other access is in progress and the manager holds ``bready`` or ``rready``
+high, an access is accepted in the cycle in which its address (and, for a write, its
+data) is presented, and is answered in the second cycle after that.
 
 Byte strobes are honoured, so a write changes only the bytes whose strobes are set.
 The effect of a partial write to ``DESC_PROD``, ``CPL_CONS``, ``ABORT`` or
@@ -463,7 +468,7 @@ field set.
    * - 0x218
      - completion records written with status WRITE_ERROR
    * - 0x21C
-     - jobs reached by an ``ABORT`` write (see Abort), each counted once
+     - ``ABORT`` writes that reached a job (see Abort)
 
 The counters wrap at 2^32 and are cleared only by reset. A record counts in the
 counters of its status when its write response returns, also when that response is
@@ -601,9 +606,9 @@ cycle after the write is accepted (the cycle of the later of its AW and W
 handshakes). A job's record is committed in the cycle in which the block selects it
 for writing. An abort whose mark falls in that cycle or later, or that names an
 index not in the job table, has no effect. An abort never cancels an append whose
-tracker entries are already reserved. The abort counter (0x21C) counts each job that
-an abort reaches once, however many ``ABORT`` writes name it, and also when the job
-ends with an earlier error status.
+tracker entries are already reserved. The abort counter (0x21C) counts every
+``ABORT`` write that reaches a job, so a second write that names the same job is
+counted again, and so is a write that reaches a job with an earlier error status.
 
 The commit cycle is not visible at the ports. Seen from the ports, with the job in the
 job table (its ``JOB_STATUS`` entry in use) when the ``ABORT`` write is accepted:
