@@ -259,9 +259,9 @@ Registers
 ---------
 
 Registers are 32 bits wide at 4-byte aligned offsets. Addresses not listed, and bits
-outside the fields listed for a register, read as zero and ignore writes. ``DESC_SIZE``,
-``CPL_SIZE`` and ``PART_LEN`` are the exception, because their whole 32-bit value is
-checked, so a value with any bit set outside the legal range is ignored. "RW"
+outside the fields listed for a register, read as zero and ignore writes. The
+exceptions are ``DESC_SIZE``, ``CPL_SIZE`` and ``PART_LEN``, whose whole 32-bit value
+is checked, so a write with a bit set above the legal range is ignored. "RW"
 registers read back what was last written, and a write of a value that a register
 ignores leaves it unchanged. "RO" registers ignore writes. "W1C" bits are cleared by
 writing 1, and writing 0 leaves them unchanged. "WO" registers read as zero.
