@@ -116,7 +116,7 @@ void AxiMemory::reset() {
   write_.early.clear();
   write_.responses.clear();
   write_.presented = false;
-  write_.bready_low = false;
+  write_.bready_held = false;
   cycles_out_of_reset_ = 0;
 }
 
@@ -297,14 +297,14 @@ void AxiMemory::check_ready(const std::array<ReadPortOut, kReadPorts> &read, con
   }
 
   const bool bready_low = checked && !write.bready;
-  if (bready_low) {
-    waits_.bready_low_cycles++;
-    if (write_.presented) waits_.bready_held_cycles++;
-    if (!write_.bready_low)
-      TB_WARNING("wr: bready low after reset with %zu responses due%s", write_.responses.size(),
-                 write_.presented ? " and one presented" : "");
+  const bool bready_held = bready_low && write_.presented;
+  if (bready_low) waits_.bready_low_cycles++;
+  if (bready_held) {
+    waits_.bready_held_cycles++;
+    if (!write_.bready_held)
+      TB_ERROR("wr: bready low with bvalid high, %zu responses due", write_.responses.size());
   }
-  write_.bready_low = bready_low;
+  write_.bready_held = bready_held;
 }
 
 void AxiMemory::check_write_wait(uint64_t cycle) {

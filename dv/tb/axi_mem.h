@@ -257,7 +257,7 @@ class AxiMemory {
     bool wready = false;
     uint64_t beats = 0;
     uint64_t w_stalls = 0;
-    bool bready_low = false;
+    bool bready_held = false;
   };
 
   int draw_latency(Rng &rng, uint64_t lo, uint64_t hi, bool write) const;

@@ -280,9 +280,6 @@ The failing tests below are also listed, each with its reason, in
   fetch path only when the first leaves it, and its block-table read and reservation
   then take longer than the first job needs to reach its first output write
   (Microarchitecture, Performance, Append overlap).
-- The specification does not say whether `bready` is asserted in every cycle, so the
-  harness reports a low `bready` cycle as a warning. In the CI list `bready` is never
-  low while `bvalid` is high (Test plan, Channel waits).
 - The top has not been synthesized at 32 rows, because `make synth-top-boxed
   SYNTH_ROWS=32` needs more than the 9 GB memory limit of a build. Yosys holds 7.3 GB
   from technology mapping on, and one ABC run of a 32-lane softmax multiplier takes
