@@ -597,9 +597,7 @@ Walker timing
 ``make synth-walk`` synthesizes the walker alone with the stock OpenROAD flow for
 ASAP7 and times it before placement at the slow corner, with the 3.0 ns clock and
 external delays of 20% of the period on inputs and outputs. No path has negative
-slack. The figures below were measured on an earlier RTL with four walker slots, which
-did not release partitions ahead of their grant, and are not retaken. The README
-gives the totals of the release RTL.
+slack.
 
 .. list-table::
    :header-rows: 1
@@ -611,35 +609,35 @@ gives the totals of the release RTL.
      - Macros
      - Contents
    * - ``u_prefetch``
-     - 14,221
-     - 4,327.2
+     - 17,420
+     - 4,657.3
      - 8
      - translation cache (32 x 512 bits as 128 x 64 fakeregfile tiles), tags,
        table requests
    * - ``u_xlate``
-     - 6,279
-     - 737.9
+     - 8,316
+     - 933.9
      - 0
      - translation pipeline
    * - ``u_out``
-     - 26,765
-     - 3,468.6
+     - 50,138
+     - 6,636.8
      - 0
      - pending buffer, scale-pair requests, records
    * - top
-     - 7,494
-     - 1,152.5
+     - 12,833
+     - 1,998.8
      - 0
      - fetch slots, table window
    * - total
-     - 54,759
-     - 9,686.3
+     - 88,707
+     - 14,226.8
      - 8
      -
 
-The worst path has +1.33 ns of slack. It starts at the ``job_kill`` input, selects
-the bit of the translated slot's job, passes the issue decision of the translation
-stage and ends at the slot's pending count (``slot_pending``).
+The worst path has +1.16 ns of slack. It starts at the ``job_kill`` input, selects
+the bit of a slot's job, passes the issue decision of the translation stage and
+ends at the slot's pending count (``slot_pending``).
 
 Append path and write tracker
 -----------------------------
