@@ -23,6 +23,14 @@ uint64_t AxilDriver::enqueue_read(uint16_t addr) {
   return op.id;
 }
 
+uint64_t AxilDriver::enqueue_side_read(uint16_t addr) {
+  AxilOp op;
+  op.id = next_id_++;
+  op.addr = addr;
+  side_.push_back(op);
+  return op.id;
+}
+
 bool AxilDriver::started(uint64_t id) const {
   return done(id) || (!queue_.empty() && queue_.front().id == id && active_.started);
 }
@@ -31,12 +39,32 @@ void AxilDriver::reset() {
   queue_.clear();
   active_ = Active{};
   awvalid_ = wvalid_ = arvalid_ = bready_ = rready_ = false;
+  side_.clear();
+  side_active_ = Active{};
+  side_arvalid_ = side_rready_ = false;
 }
 
 void AxilDriver::drive(AxilIn &in, bool in_reset, uint64_t cycle) {
   in = AxilIn{};
   awvalid_ = wvalid_ = arvalid_ = bready_ = rready_ = false;
-  if (in_reset || queue_.empty()) return;
+  side_arvalid_ = side_rready_ = false;
+  if (in_reset) return;
+
+  const bool queued_read = !queue_.empty() && !queue_.front().write;
+  const bool side_runs = !side_.empty() && !(queued_read && active_.started);
+  if (side_runs) {
+    AxilOp &side = side_.front();
+    if (!side_active_.started) {
+      side_active_.started = true;
+      side.first_cycle = cycle;
+    }
+    side_arvalid_ = !side_active_.address_done;
+    side_rready_ = side_active_.address_done && !rng_.chance(ready_stall);
+    in.araddr = side.addr;
+    in.arvalid = side_arvalid_;
+    in.rready = side_rready_;
+  }
+  if (queue_.empty() || (queued_read && side_runs)) return;
 
   AxilOp &op = queue_.front();
   if (!active_.started) {
@@ -71,8 +99,25 @@ void AxilDriver::sample(const AxilOut &out, bool in_reset, uint64_t cycle) {
   const bool write_open = !queue_.empty() && queue_.front().write && active_.address_done &&
                           active_.data_done;
   const bool read_open = !queue_.empty() && !queue_.front().write && active_.address_done;
+  const bool side_open = !side_.empty() && side_active_.address_done;
   if (out.bvalid && !write_open) TB_ERROR("axil: bvalid without a write awaiting its response");
-  if (out.rvalid && !read_open) TB_ERROR("axil: rvalid without a read awaiting its data");
+  if (out.rvalid && !read_open && !side_open) TB_ERROR("axil: rvalid without a read awaiting its data");
+
+  if (!side_.empty()) {
+    AxilOp &side = side_.front();
+    if (side_arvalid_ && out.arready) {
+      side_active_.address_done = true;
+      side.accept_cycle = cycle;
+    }
+    if (side_open && side_rready_ && out.rvalid) {
+      if (out.rresp != 0) TB_ERROR("axil: read of 0x%03x answered with rresp %d", side.addr, out.rresp);
+      side.result = out.rdata;
+      side.done_cycle = cycle;
+      finished_[side.id] = side;
+      side_.pop_front();
+      side_active_ = Active{};
+    }
+  }
   if (queue_.empty()) return;
 
   AxilOp &op = queue_.front();

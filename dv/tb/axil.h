@@ -57,9 +57,12 @@ class AxilDriver {
 
   uint64_t enqueue_write(uint16_t addr, uint32_t data, uint8_t strobe = 0xF);
   uint64_t enqueue_read(uint16_t addr);
+  // A side read runs beside the queue, so it can meet a queued write in the same cycle.
+  // Queued reads wait until every side read is done.
+  uint64_t enqueue_side_read(uint16_t addr);
   bool done(uint64_t id) const { return finished_.count(id) != 0; }
   const AxilOp &op(uint64_t id) const { return finished_.at(id); }
-  bool busy() const { return !queue_.empty(); }
+  bool busy() const { return !queue_.empty() || !side_.empty(); }
   bool started(uint64_t id) const;
 
   void drive(AxilIn &in, bool in_reset, uint64_t cycle);
@@ -78,6 +81,10 @@ class AxilDriver {
   uint64_t next_id_ = 1;
   std::deque<AxilOp> queue_;
   Active active_;
+  std::deque<AxilOp> side_;
+  Active side_active_;
+  bool side_arvalid_ = false;
+  bool side_rready_ = false;
   bool bready_ = false;
   bool rready_ = false;
   bool awvalid_ = false;
