@@ -551,6 +551,174 @@ TEST=hub_saturated_beside_long_combine``, 35 s of wall time). Its combine reads
 16,320 lines at 1.110 beats per cycle while 83 append jobs are submitted and 297 Q
 bursts issued, and the longest stretch without a scratch beat is 89 cycles.
 
+Resets, first accesses and meeting requests
+-------------------------------------------
+
+These tests of the CI list reset the block in the middle of a burst, present an
+access in the first cycle after reset, and bring two requests onto one register or
+one job in the same cycle. All of them run on the ROWS=8 harness. The register
+driver of the harness takes a side read beside its queue of accesses, so a read
+can be presented in the same cycle as a write. The sweeps use a fixed memory
+latency of 20 cycles with no R-channel stalls and no interleaving, so that every
+run of a job repeats its schedule. Each sweep aims its access at every offset from
+the port event in turn, keeps the cycles from the doorbell to the event for each
+doorbell phase modulo 4, because some of the block's schedules repeat only every
+other cycle, and tries an offset again, at most twice, when the access lands
+elsewhere. Every check is made on the offset that was seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``axil_read_write_same_cycle``
+     - reads of ``PART_LEN``, ``IRQ_STATUS`` (W1C of ``RING_ERROR``) and ``DESC_PROD``
+       presented from two cycles before to two cycles after a write of the same
+       register. Each read must return the whole old or the whole new value, the new
+       one when it is accepted after the write response, and the old one when it is
+       answered before the write is accepted. Writes of all ones to the counters,
+       ``STATUS``, ``DESC_CONS``, ``CPL_PROD``, the error log, ``JOB_STATUS0`` and
+       ``SEQ_FAILED0``, each with a read in its cycle, must change nothing.
+   * - ``reg_write_masks``
+     - every read-write register except ``CTRL`` and ``CPL_CONS`` written with all
+       ones reads back its field only, and ``DESC_SIZE``, ``CPL_SIZE`` and
+       ``PART_LEN`` keep their values. ``KV_HEADS`` takes bits 7:0, so all ones reads
+       255 and 0x101 reads 1.
+   * - ``irq_clear_meets_record``
+     - a W1C of ``COMPLETION`` swept from 8 cycles before to 18 cycles after the
+       handshake of a record's write response, with a read of the OK record counter
+       in the same cycle. A W1C accepted in or before that cycle must leave
+       ``COMPLETION`` set, and one accepted more than 16 cycles after it must clear
+       it. The counter must step by at most one, and no read may see the old value
+       at a later offset than a read that saw the new one.
+   * - ``irq_coal_count_lowered``
+     - ``IRQ_COAL_COUNT`` written from 4 to 1 after two records. The next record
+       must set ``COMPLETION`` within 16 cycles of its write response.
+   * - ``counters_read_while_counting``
+     - the busy and KV token counters read back to back during a job of 512 tokens.
+       Between two busy counter reads accepted while the job is in the job table the
+       counter must rise by exactly the cycles between them, the KV token counter
+       must never fall, and it must end at 512.
+   * - ``record_write_error_counted``
+     - a record of an OK job and then one of a job with a NaN Q element, each written
+       with SLVERR. ``CPL_PROD``, the OK and failed record counters and the
+       coalescing count take both, so ``COMPLETION`` and ``RING_ERROR`` are set, and
+       ``JOB_ERROR`` as well for the failed job.
+   * - ``doorbell_meets_descriptor_read``
+     - a second doorbell aimed from 6 cycles before to 4 cycles after the
+       descriptor read of the job that the first one announced, then a ring of four
+       entries refilled with a doorbell computed from every ``DESC_CONS`` read, for 24
+       jobs. No doorbell may raise ``RING_ERROR``, and every job must end once.
+   * - ``enable_clear_meets_descriptor_read``
+     - ``ENABLE`` cleared while a descriptor read, delayed by 300 cycles, is
+       outstanding and two more descriptors have just been announced. No descriptor
+       read may follow the response to that write, and every descriptor fetched must
+       run. Then ``CTRL`` is written with ``ENABLE`` and ``RING_RESET`` together,
+       with ``ENABLE`` clear and the block idle, and must reset the four ring indices
+       and set ``ENABLE``.
+   * - ``abort_in_descriptor_fetch``
+     - the second of two jobs announced together, with descriptor reads delayed by
+       200 cycles, aborted before its doorbell, around its descriptor read, half way
+       through the delay and around the descriptor data. A read of the job's
+       ``JOB_STATUS`` entry is presented beside each ``ABORT``. An abort before the
+       doorbell must have no effect, and one accepted while the entry was already seen
+       holding the job must end it ABORTED, logged with ``ERR_ADDR`` 0 and counted
+       once. The first job must end OK.
+   * - ``abort_counted_once_per_job``
+     - two ``ABORT`` writes to one running job must count once, and an ``ABORT`` of
+       a job whose ``JOB_STATUS`` already shows READ_ERROR, before its record, must
+       count once and leave it READ_ERROR.
+   * - ``clears_meet_append_failure``
+     - ``ERR_CLEAR`` and then ``SEQ_CLEAR`` swept from 6 cycles before to 3 cycles
+       after the SLVERR beat of an append's source read. A clear accepted in or
+       before the cycle of that beat must leave the failure in the first-error log,
+       or the sequence's append-failed flag set.
+   * - ``reset_mid_burst``
+     - resets of 8 cycles with a KV burst half delivered, with an output burst
+       between its AW handshake and its ``wlast`` (``wready`` held low), and with a
+       completion record whose write response is 400 cycles late. Each reset is
+       followed by a ``STATUS`` read in the first cycle after reset, the reset values
+       of the rings, counters, log and job table, 300 cycles without a transfer, and
+       an append and a reader of a fresh sequence on fresh rings, both exact.
+   * - ``reset_first_cycle_kinds``
+     - in the first cycle after resets of 8 cycles: a W1C of ``IRQ_STATUS`` beside a
+       read of ``SEQ_FAILED0`` after a failed append, a read of the ``JOB_STATUS``
+       entry of a running job, and an ``ABORT`` of descriptor 0. The flag and the
+       entry must read 0, and after the reset the failed position is appended without
+       ``SEQ_CLEAR`` and descriptor 0 ends OK.
+   * - ``reset_first_cycle_doorbell``
+     - a doorbell of 1 in the first cycle after a reset in mid-traffic, while
+       ``ENABLE`` is clear and the ring has its reset size. It must be taken without
+       ``RING_ERROR`` and without a transfer until ``ENABLE`` is set, and the first
+       read after that must be slot 0 of the ring then programmed. A doorbell of 3 in
+       the first cycle after another reset must be refused with ``RING_ERROR``.
+
+The 14 tests were run once through the list runner (``+jobs=2``) on the ROWS=8
+harness. Ten pass, and four fail as known issues (``dv/tests/cases/known_issues.list``).
+Together they take 23 s of CPU time.
+
+.. list-table:: Results of the list runner, CPU time of each test run alone
+   :header-rows: 1
+   :widths: 35 12 53
+
+   * - Test
+     - CPU
+     - Result
+   * - ``axil_read_write_same_cycle``
+     - 0.5 s
+     - pass. A read accepted in the cycle of its write returns the new value of
+       ``PART_LEN`` and ``DESC_PROD`` and the old value of ``IRQ_STATUS``.
+   * - ``reg_write_masks``
+     - 0.2 s
+     - fails. ``KV_HEADS`` ignores a write of all ones or of 0x101 and keeps its
+       value.
+   * - ``irq_clear_meets_record``
+     - 4.6 s
+     - fails. A W1C accepted in the cycle of the write response clears the
+       ``COMPLETION`` of that record, and one accepted 1 to 9 cycles before it does
+       not. The OK record counter steps for reads accepted in that cycle and later.
+   * - ``irq_coal_count_lowered``
+     - 0.5 s
+     - pass
+   * - ``counters_read_while_counting``
+     - 0.5 s
+     - pass, 170 busy counter steps checked
+   * - ``record_write_error_counted``
+     - 0.7 s
+     - pass
+   * - ``doorbell_meets_descriptor_read``
+     - 1.9 s
+     - pass. The second doorbell was accepted from 4 cycles before to 4 cycles
+       after the descriptor read, because the first doorbell's write takes the
+       cycles before.
+   * - ``enable_clear_meets_descriptor_read``
+     - 0.7 s
+     - fails. The read of the two descriptors announced last rises 3 cycles after
+       the response to the write that clears ``ENABLE``. The write of ``ENABLE`` and
+       ``RING_RESET`` together passes.
+   * - ``abort_in_descriptor_fetch``
+     - 4.8 s
+     - pass. ``JOB_STATUS`` holds the job 2 cycles before its descriptor read, and
+       every abort from then on ended it ABORTED.
+   * - ``abort_counted_once_per_job``
+     - 0.6 s
+     - fails. Two ``ABORT`` writes to one job count twice. The ``ABORT`` of the
+       failed job counts once.
+   * - ``clears_meet_append_failure``
+     - 2.0 s
+     - pass. Every clear from 6 cycles before to 3 cycles after the error beat left
+       the failure logged and the flag set.
+   * - ``reset_mid_burst``
+     - 2.9 s
+     - pass
+   * - ``reset_first_cycle_kinds``
+     - 1.3 s
+     - pass
+   * - ``reset_first_cycle_doorbell``
+     - 0.9 s
+     - pass
+
 Soak runs
 ---------
 
