@@ -625,6 +625,12 @@ elsewhere. Every check is made on the offset that was seen.
        doorbell must have no effect, and one accepted while the entry was already seen
        holding the job must end it ABORTED, logged with ``ERR_ADDR`` 0 and counted
        once. The first job must end OK.
+   * - ``abort_meets_last_write``
+     - a job of 32 tokens aborted from 11 cycles before to 1 cycle after the AW
+       handshake of its record. An abort accepted before the handshake of the job's
+       last output write response must end it ABORTED, and one accepted in or after
+       the cycle of the record's AW handshake must have no effect. The abort counter
+       must count exactly the ABORTED records.
    * - ``abort_counted_once_per_job``
      - two ``ABORT`` writes to one running job must count once, and an ``ABORT`` of
        a job whose ``JOB_STATUS`` already shows READ_ERROR, before its record, must
@@ -654,9 +660,9 @@ elsewhere. Every check is made on the offset that was seen.
        read after that must be slot 0 of the ring then programmed. A doorbell of 3 in
        the first cycle after another reset must be refused with ``RING_ERROR``.
 
-The 14 tests were run once through the list runner (``+jobs=2``) on the ROWS=8
-harness. Ten pass, and four fail as known issues (``dv/tests/cases/known_issues.list``).
-Together they take 23 s of CPU time.
+The 15 tests were run once through the list runner (``+jobs=2``) on the ROWS=8
+harness. Eleven pass, and four fail as known issues (``dv/tests/cases/known_issues.list``).
+Together they take 25 s of CPU time.
 
 .. list-table:: Results of the list runner, CPU time of each test run alone
    :header-rows: 1
@@ -701,6 +707,11 @@ Together they take 23 s of CPU time.
      - 4.8 s
      - pass. ``JOB_STATUS`` holds the job 2 cycles before its descriptor read, and
        every abort from then on ended it ABORTED.
+   * - ``abort_meets_last_write``
+     - 1.8 s
+     - pass. Aborts up to 5 cycles after the last output write response ended the
+       job ABORTED, and aborts from 7 cycles after it on had no effect. The record's
+       AW handshake follows that response by 9 cycles.
    * - ``abort_counted_once_per_job``
      - 0.6 s
      - fails. Two ``ABORT`` writes to one job count twice. The ``ABORT`` of the

@@ -42,6 +42,7 @@ struct PortWatch : AxiObserver {
 
   void on_write_response(const WriteBurst &burst) override {
     if (burst.id == kRecordId) record_response = now();
+    if (burst.id == kResultId) result_response = now();
   }
 
   // first descriptor read at or after the given cycle, 0 when none
@@ -60,6 +61,7 @@ struct PortWatch : AxiObserver {
   uint64_t error_beat = 0;
   uint64_t record_address = 0;
   uint64_t record_response = 0;
+  uint64_t result_response = 0;
   std::function<void(const ReadBurst &, int)> read_beat_hook;
   std::function<void(WriteBurst &)> write_address_hook;
 };
@@ -654,6 +656,62 @@ TB_TEST(abort_in_descriptor_fetch, 0x5EED1107, 8) {
   TB_CHECK(aborted > 0, "no abort in the descriptor fetch took effect");
   TB_INFO("%d of %zu aborts ended the job, %d with the job seen in entry %d beside the abort", aborted,
           moments.size() + 1, listed, entry);
+  env.finish();
+}
+
+// aborts from before the last output write response of a job to after its record address
+TB_TEST(abort_meets_last_write, 0x5EED110F, 8) {
+  Env env(seed);
+  Bench &bench = env.bench;
+  fixed_schedule(bench, 20);
+  bench.sw.mode = Consume::Hold;
+  PortWatch watch(bench);
+  bench.axi.add_observer(&watch);
+  env.start();
+  env.work.sequence(1, 32);
+  const Descriptor job = env.work.job(1, 0, 32, 1, false);
+
+  Aim aim;
+  bench.sw.submit(job, expect_ok());
+  const uint64_t calibration = ring_doorbell(bench);
+  bench.sw.wait_done(kJobTimeout);
+  consume(bench);
+  aim.learn(calibration, watch.record_address);
+  const int gap = static_cast<int>(watch.record_address - watch.result_response);
+  const uint64_t lag = write_lag(bench);
+  TB_INFO("record address %d cycles after the last output write response", gap);
+
+  int aborted = 0;
+  int completed = 0;
+  sweep(-gap - 2, 1, [&](int delta) {
+    const uint32_t aborts = bench.read(reg::counter(reg::kAborts));
+    const uint16_t index = bench.sw.submit(job, expect_status({kOk, kAborted}));
+    const uint64_t doorbell = ring_doorbell(bench);
+    tick_to_accept(bench, doorbell + aim.span(doorbell) + delta, lag);
+    const uint64_t accepted = access(bench, bench.regs.enqueue_write(reg::kAbort, index), "the abort").accept_cycle;
+    bench.sw.wait_done(kJobTimeout);
+    consume(bench);
+
+    // an aborted job writes its record early, so only a completed one shows the schedule
+    const uint8_t status = status_of(bench, index);
+    const int64_t aimed = static_cast<int64_t>(accepted) - static_cast<int64_t>(doorbell + aim.span(doorbell));
+    if (status == kOk) aim.learn(doorbell, watch.record_address);
+    const int64_t offset = static_cast<int64_t>(accepted) - static_cast<int64_t>(watch.record_address);
+    const int64_t from_response = static_cast<int64_t>(accepted) - static_cast<int64_t>(watch.result_response);
+    if (from_response < 0)
+      TB_CHECK(status == kAborted, "abort accepted %lld cycles before the last output write response ended the job %s",
+               static_cast<long long>(-from_response), status_name(status));
+    if (offset >= 0)
+      TB_CHECK(status == kOk, "abort accepted %lld cycles after the record address ended the job %s",
+               static_cast<long long>(offset), status_name(status));
+    check_counter(bench, reg::kAborts, aborts + (status == kAborted ? 1 : 0), "aborts");
+    aborted += status == kAborted;
+    completed += status == kOk;
+    TB_INFO("abort %+lld cycles from the last output write response, %+lld from the record address: %s",
+            static_cast<long long>(from_response), static_cast<long long>(offset), status_name(status));
+    return status == kOk ? offset : aimed;
+  });
+  TB_CHECK(aborted > 0 && completed > 0, "the sweep did not reach both outcomes");
   env.finish();
 }
 
