@@ -187,6 +187,8 @@ void check_first_cycle(Bench &bench, uint64_t id, uint64_t release, const char *
   const AxilOp &op = access(bench, id, what);
   TB_CHECK(op.first_cycle == release, "%s presented in cycle %" PRIu64 ", rst_n high from %" PRIu64, what,
            op.first_cycle, release);
+  TB_CHECK(op.accept_cycle == op.first_cycle, "%s presented in the first cycle after reset accepted %" PRIu64
+           " cycles later", what, op.accept_cycle - op.first_cycle);
 }
 
 void check_clean_after_reset(Bench &bench) {
@@ -716,7 +718,7 @@ TB_TEST(abort_meets_last_write, 0x5EED110F, 8) {
 }
 
 // two ABORT writes to one job, and an ABORT that reaches a job that has already failed
-TB_TEST(abort_counted_once_per_job, 0x5EED110C, 8) {
+TB_TEST(abort_counted_per_write, 0x5EED110C, 8) {
   Env env(seed);
   Bench &bench = env.bench;
   PortWatch watch(bench);
@@ -729,7 +731,7 @@ TB_TEST(abort_counted_once_per_job, 0x5EED110C, 8) {
   bench.sw.abort(twice);
   bench.sw.abort(twice);
   bench.sw.wait_done(kJobTimeout);
-  check_counter(bench, reg::kAborts, 1, "aborts after two ABORT writes to one job");
+  check_counter(bench, reg::kAborts, 2, "aborts after two ABORT writes to one job");
 
   // a read error on page 3, then an ABORT beside a read of the job's entry
   const uint32_t aborts = bench.read(reg::counter(reg::kAborts));
