@@ -551,6 +551,43 @@ TEST=hub_saturated_beside_long_combine``, 35 s of wall time). Its combine reads
 16,320 lines at 1.110 beats per cycle while 83 append jobs are submitted and 297 Q
 bursts issued, and the longest stretch without a scratch beat is 89 cycles.
 
+Design review checks
+--------------------
+
+These top-level tests check fixes of :doc:`design_review` that the tests above do
+not check directly. Every job is compared with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``table_rewrite_before_append``
+     - a job reads 48 tokens of a sequence, then software moves block 3 to a page
+       of another sequence and submits a one-token append at position 48, which
+       opens block 3, and a reader of 49 tokens (DR11). The append must write its
+       token and scale pair to the new page, and nothing may write the old page or
+       its scale pair or read the old page after the table was rewritten.
+   * - ``metadata_spread_over_ports``
+     - 64 append jobs of 128 tokens (n = 1) under the memory model of the
+       specification (DR3, DR13). Q, scale-pair, block-table and source reads must
+       each reach every port, and no port may carry more than 40% of the beats of
+       any of them. No port may have more than 4 metadata bursts outstanding, and
+       some port must have more than 4 KV bursts and some port more than 2 metadata
+       bursts outstanding at once.
+   * - ``failed_job_number_reused``
+     - three split jobs of three 32-token partitions run one at a time, so each
+       takes job table entry 0 (DR33). The first fails on a scratch record write
+       and the second on its first output write, and each must end WRITE_ERROR with
+       its own address in the first-error log. The third must end OK with its
+       outputs combined.
+   * - ``stale_maximum_next_split``
+     - a split job of n = 4 and two 256-token partitions, each with one token whose
+       scores are about 29,250 in every row, then a split job of n = 4 and 257
+       tokens, whose final partition holds one position and leaves rows 0 to 23
+       empty (DR26). Both must end OK and exact. It runs on the ROWS=32 harness.
+
 Soak runs
 ---------
 
