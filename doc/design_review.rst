@@ -1,11 +1,18 @@
 Design review
 =============
 
+Each row is a fault shown with a failing case, its severity, the fix in the design
+or the reason for none, and the test or run that covers it. A test named without a
+make target is a line of the CI list and runs in ``make test``. Assertions are those
+of the bound checkers, which run in every simulation. A row that names no test gives
+the reason.
+
+Architecture
+------------
+
 The architecture was checked before design work by working concrete cases through
 it: operations that meet on the same state, full queues, errors and resets in
-mid-operation, and the budgets recomputed. Each row below is a fault that was
-shown with a failing case, the fix now in the design or the reason for none, and
-the test or run that covers it.
+mid-operation, and the budgets recomputed.
 
 .. list-table::
    :header-rows: 1
@@ -46,14 +53,18 @@ the test or run that covers it.
      - medium
      - Every metadata stream is spread over all four ports with a destination tag
        per request, and budgets are stated per port in bursts.
-     - ``perf_short_jobs_n1`` and ``perf_short_jobs_n4`` (``make perf``), which
-       report per-port beats and outstanding bursts
+     - ``metadata_spread_over_ports``, which checks that Q, scale-pair,
+       block-table and source reads reach every port and that no port carries more
+       than 40% of the beats of any of them. ``perf_short_jobs_n1`` and
+       ``perf_short_jobs_n4`` (``make perf``) report per-port beats and outstanding
+       bursts
    * - DR4
      - The first accumulate loop (rescale, compare, swap, align, add, carry-out
        mux) takes about 3.3 ns against 3.0 ns, in 4,128 copies.
      - medium
-     - Rescale moved to the term side as an exponent offset, and overflow headroom
-       checked from the stored value, leaving compare, shift and add in the loop.
+     - The rescale is applied on the term side as an exponent offset, and overflow
+       headroom is checked from the stored value, so the loop holds only the compare,
+       the shift and the add.
      - ``make timing-lane``: one accumulator lane synthesized for ASAP7 has +1.77 ns
        of slack at 3.0 ns at the slow corner before placement
    * - DR5
@@ -118,8 +129,10 @@ the test or run that covers it.
        to another sequence.
      - high
      - A line filled for one job is never used by another job.
-     - ``table_rewrite_between_jobs``, and the walker unit test's table reuse
-       scenario
+     - ``table_rewrite_between_jobs``, ``table_rewrite_before_append`` (block 3 of
+       a sequence moved to another page after a job read the table line, then an
+       append that opens block 3 and a reader), and the table reuse scenario of
+       ``tb_walker`` (``make unit-walker``)
    * - DR12
      - J1 and J2 of one sequence both reserve appends and J2's scale read waits on
        J1's scale write. J1 fails on a NaN source and releases without writing the
@@ -136,12 +149,16 @@ the test or run that covers it.
        216 cycles per job or 0.59 tokens per cycle against 0.75.
      - high
      - KV is guaranteed 4 bursts per port and the other 4 are shared on demand.
-     - ``perf_short_jobs_n1`` with per-port burst counts, and
-       ``order_kv_priority_metadata``
+     - ``metadata_spread_over_ports``, which checks that no port has more than 4
+       metadata bursts outstanding, that KV takes more than 4 on some port and
+       metadata more than 2, and ``order_kv_priority_metadata``.
+       ``perf_short_jobs_n1`` (``make perf``) reports the per-port burst counts
 
-The append path was integrated after the rows above were settled. The top-level
-tests then showed the faults below, which were fixed in the specification or the
-design before the append path was released.
+Append path
+-----------
+
+The faults below were shown by the top-level tests of the integrated append path.
+Their fixes are in the specification and the design.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +199,9 @@ design before the append path was released.
        but a job released after an older append reserved may read its other lines
        before that append's write fails.
      - medium
-     - The specification now says that reads made before the mark stand, and that
-       a marked job never reads a range that the failed append reserved.
+     - The specification states that reads a marked job issued before the mark
+       stand, and that it never reads a range that the failed append reserved
+       before that range's write has returned OKAY (DR49).
      - ``order_dependency_after_commit``, ``order_range_write_in_flight``
    * - DR18
      - An append slot that is freed once the token merge has taken its last K
@@ -213,8 +231,11 @@ design before the append path was released.
        for a set that only frees after its job's output writes can close a wait
        loop through the reorder buffers.
      - high
-     - The change was not taken into the design. A later combiner must release
-       its set on a kill at any stage and must not make a drain wait for a set.
+     - The change is not in the design. The combiner beside the drain path
+       (DR21 to DR33) has no set that a drain waits for, because the drain path's
+       row-maxima set needs no freeing. A stopped job is unlinked from the ready
+       list or its combine entry is cancelled or closed at any stage, and exactly
+       one retirement is sent for its last partition (DR24, DR48).
      - ``hazard_split_last_beat_error``, ``hazard_abort_long_split_issue``,
        ``hazard_long_combine_one``, ``hazard_long_combine_two``
    * - DR21
@@ -237,13 +258,16 @@ design before the append path was released.
      - medium
      - The specification makes scratch areas of jobs in the job table exclusive
        and gives undefined data otherwise.
-     - none (a software rule)
+     - None. The rule binds software, and the specification leaves the outcome
+       undefined when it is broken.
 
-The partition combine was then redesigned as an engine beside the drain path
-(:doc:`microarchitecture`, Partition combine), with row-ordered scratch records, and
-the design was checked in the same way before its RTL was written. The rows below
-are the faults found, with the fixes now in the specification, the chapter and the
-RTL.
+Partition combine
+-----------------
+
+The partition combine is an engine beside the drain path
+(:doc:`microarchitecture`, Partition combine) that reads row-ordered scratch
+records. Its design was checked in the same way before its RTL was written, and the
+fixes are in the specification, the chapter and the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -302,8 +326,9 @@ RTL.
      - low
      - A row whose end state is empty leaves the set unchanged, and a partition of
        another job than the set's loads the set as a first partition would.
-     - ``empty_final_partition`` and the write-back unit testbench. A stale
-       maximum near 2^15 is not set up by any test.
+     - ``empty_final_partition``, ``stale_maximum_next_split`` (a split job whose
+       row maxima lie near 2^15, then a split n = 4 job whose final partition
+       leaves rows 0 to 23 empty), and the write-back unit testbench
    * - DR27
      - A write error on the last output burst of an ended entry, in the same cycle
        as a combine read error of another job, lets the entry's pending beats
@@ -353,7 +378,8 @@ RTL.
      - The specification makes overlapping output and scratch areas of jobs in
        the job table undefined, and says that outputs of one sequence are not
        written in descriptor order.
-     - none (a software rule)
+     - None. The rule binds software, and the specification leaves the outcome
+       undefined when it is broken.
    * - DR32
      - The read budget used the life of a burst from issue to last beat, but a
        region is held until the merge takes the burst's last beat in request
@@ -362,7 +388,8 @@ RTL.
      - low
      - The budget is rate = regions x beats per burst / mean hold, 12 x 31.2 / 210
        = 1.78, and 2 regions per port give 1.25.
-     - ``combine_read_rate``, which fails until the two-beat combiner is in
+     - ``combine_read_rate``, ``combine_read_rate_whole``, and the read-rate
+       scenario of ``make unit-comb``
    * - DR33
      - The write-back unit's own failure mark of a job is a stop condition of its
        combine. If it outlived the job, a reused job number would be seen as
@@ -370,11 +397,17 @@ RTL.
      - low
      - The mark is cleared at the intake of the job's first partition, and a job
        number is reused only after the job's record.
-     - No directed test. Every job's first partition clears the mark.
+     - ``failed_job_number_reused``: two split jobs that fail on a scratch write
+       and an output write, then a clean split job, all in job table entry 0. The
+       second job's error must be reported and the third job must end OK with its
+       outputs combined
 
-Translation ahead of the fetch slot, which releases partitions to the walker before
-their grant, was checked in the same way before its RTL was written. The rows below
-are the faults found, with the fixes in the chapter and the RTL.
+Translation ahead of the fetch slot
+-----------------------------------
+
+Translation ahead of the fetch slot releases partitions to the walker before their
+grant. It was checked in the same way before its RTL was written, and the fixes are
+in the chapter and the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -426,7 +459,9 @@ are the faults found, with the fixes in the chapter and the RTL.
      - low
      - ``grant_walk.valid`` is gated by ``rst_n``, and the walker ignores it in
        reset.
-     - the reset test of ``tb_sched``, ``reset_mid_traffic``
+     - the reset test of ``tb_sched``, which requires ``grant_walk.valid`` low in
+       every cycle of reset, the reset test of ``tb_walker``, which drives a grant
+       pulse in reset, and ``reset_mid_traffic``
    * - DR38
      - In the short-job run the KV burst issue leaves about eight granted blocks
        and three bypass entries in the pending buffer while it waits for reorder
@@ -446,13 +481,16 @@ are the faults found, with the fixes in the chapter and the RTL.
      - The specification limits table and scale reads to positions 0 to
        L - n - 1, lets reads made before a failure or abort stand, and names
        the 8-byte pair as the unit of a scale-pair read.
-     - none (a wording of the specification)
+     - ``ahead_abort_sweep`` and ``ahead_shared_prefix``, under the scoreboard's
+       read checks (Top-level testbench, Invariants)
 
-Reorder slot reuse was changed after top-level tests found a read port's R channel
-held for hundreds of cycles, and the new rule was then checked on paper against the
-specification and this chapter, working through the wait chains of the whole block.
-The rows below are the fault that the tests found and those that the paper check
-found.
+Reorder slot reuse
+------------------
+
+A reorder slot takes its next burst only once the merge no longer reads it. DR40
+was found by top-level tests, which saw a read port's R channel held for hundreds
+of cycles. DR41 and DR42 were found by working the wait chains of the whole block
+through this rule on paper, against the specification and this chapter.
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +534,22 @@ found.
      - A discarded block stops reading its slots when it is popped, like a block
        whose last token is sent, and this is stated in the chapter.
      - ``slot_reuse_faults``
+
+Metadata hub and combine turns
+------------------------------
+
+The rows below concern the metadata hub, whose readers take their answers from
+response regions, and the turns in which the combiner serves its entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - DR43
      - Metadata hub with answers held in response regions. The per-requester
        limits on held regions add up to more than the 32 regions of the four
@@ -607,9 +661,9 @@ found.
        fails and Y is marked. Y has read ranges that X reserved, against the
        rule of :doc:`interface` that a marked job never does.
      - low
-     - The rule now reads that a marked job may have read ranges of the failed
-       append, but never one before that range's write had returned OKAY. This
-       is what the tracker gives, because a range is freed at its OKAY response
+     - The rule of :doc:`interface` is that a marked job may have read ranges of
+       the failed append, but never one before that range's write returned OKAY.
+       This is what the tracker gives, because a range is freed at its OKAY response
        and a range whose write failed is held until the release, which comes
        after the mark. Y's outputs are undefined, so no data is corrupted.
      - ``append_write_slverr_dependent``, ``hazard_marked_tail_scale_read``;
@@ -640,7 +694,7 @@ found.
        move, port 0 would serve no walker beat and its regions would never free,
        which would break the bound of 10,256 cycles.
      - low
-     - The hub already considers only requesters whose head piece is done and
+     - The hub considers only requesters whose head piece is done and
        whose response queue has room, and a port serves one of them in every
        cycle in which there is one. The chapter states the rule and the bound of
        six cycles for a requester that stays a candidate.
