@@ -328,7 +328,11 @@ fixes are in the specification, the chapter and the RTL.
        another job than the set's loads the set as a first partition would.
      - ``empty_final_partition``, ``stale_maximum_next_split`` (a split job whose
        row maxima lie near 2^15, then a split n = 4 job whose final partition
-       leaves rows 0 to 23 empty), and the write-back unit testbench
+       leaves rows 0 to 23 empty), and the write-back unit testbench. The
+       partitions of a job reach the softmax one after another, so the stale
+       maximum of an empty row comes from an earlier partition of the same job
+       and is already in the set. The top-level tests therefore check the
+       loading of the set for a new job, and not the empty check alone
    * - DR27
      - A write error on the last output burst of an ended entry, in the same cycle
        as a combine read error of another job, lets the entry's pending beats

@@ -588,6 +588,13 @@ not check directly. Every job is compared with the reference model.
        tokens, whose final partition holds one position and leaves rows 0 to 23
        empty (DR26). Both must end OK and exact. It runs on the ROWS=32 harness.
 
+The four tests pass on the builds that the CI list gives them and use 11 s of CPU
+together in the list runner. ``failed_job_number_reused`` fails on a copy of the
+RTL whose write-back unit never clears its failure mark: the second job ends OK
+and the third job's outputs are wrong. ``stale_maximum_next_split`` and
+``empty_final_partition`` still pass on a copy whose row-maxima set takes the
+maximum of an empty row, for the reason given in :doc:`design_review` (DR26).
+
 Soak runs
 ---------
 
