@@ -178,12 +178,12 @@ ports must also be low in reset (Synthesis, Netlist checks).
 | query loader `bza_qload`, 32 rows, on an earlier RTL, not retaken | 15,107 | 6,146 | 16 | +1.384 ns | +0.049 ns | +1.691 ns | +0.014 ns | not run | `make pnr-qload` |
 | reorder buffer `bza_reorder`, one of four ports, on an earlier RTL, not retaken | 3,942 | 4,809 | 16 | +1.496 ns | +0.037 ns | +1.689 ns | +0.013 ns | not run | `make pnr-fetch-reorder` |
 | walker translation `bza_walk_xlate`, on an earlier RTL, not retaken | 7,882 | 863 | 0 | +1.138 ns | +0.089 ns | +1.497 ns | +0.049 ns | not run | `make pnr-walk-xlate` |
-| scheduler issue `bza_sched_issue`, on an earlier RTL, not retaken | 4,532 | 594 | 0 | +1.380 ns | +0.073 ns | +1.615 ns | +0.051 ns | not run | `make pnr-sched-issue` |
+| scheduler issue `bza_sched_issue` | 4,511 | 590 | 0 | +1.390 ns | +0.062 ns | +1.611 ns | +0.051 ns | pass, 6 outputs | `make pnr-sched-issue` |
 | softmax running-sum lane `bza_acc_lane`, one of 32 | 3,117 | 339 | 0 | +1.483 ns | +0.050 ns | +1.991 ns | +0.052 ns | no control output | `make pnr-softmax-sum` |
 | append divider `bza_append_div`, one of two | 1,716 | 201 | 0 | +1.759 ns | +0.069 ns | +2.125 ns | +0.048 ns | not run | `make pnr-append-div` |
 | interrupt `bza_irq` | 820 | 91 | 0 | +1.652 ns | +0.073 ns | +1.732 ns | +0.054 ns | pass, 1 output | `make pnr-front-irq` |
 | append quantizer lane `bza_append_lane`, one of 32 | 2,360 | 275 | 0 | +1.201 ns | +0.101 ns | +1.840 ns | +0.050 ns | no control output | `make pnr-append-lane` |
-| read port `bza_rdport`, one of four, on an earlier RTL, not retaken | 3,246 | 448 | 0 | +1.475 ns | +0.066 ns | +1.638 ns | +0.051 ns | pass, 6 outputs | `make pnr-fetch-rdport` |
+| read port `bza_rdport`, one of four | 3,224 | 446 | 0 | +1.543 ns | +0.065 ns | +1.679 ns | +0.048 ns | pass, 7 outputs | `make pnr-fetch-rdport` |
 | counters and error log `bza_stats` | 3,114 | 393 | 0 | +1.761 ns | +0.065 ns | +2.131 ns | +0.049 ns | no control output | `make pnr-front-stats` |
 | completion writer `bza_cpl_writer` | 3,456 | 413 | 0 | +1.137 ns | +0.062 ns | +1.492 ns | +0.048 ns | pass, 4 outputs | `make pnr-front-cpl` |
 | register file `bza_regs` | 5,307 | 643 | 0 | +1.075 ns | +0.057 ns | +1.521 ns | +0.051 ns | pass, 8 outputs | `make pnr-front-regs` |
@@ -257,7 +257,7 @@ Test plan, Continuous integration describes how the jobs are scheduled.
 | `.ci/run` on a fresh clone, empty `HOME` | Wall time | Limit |
 |---|---|---|
 | 8 cores | 28 min 37 s | 30 min |
-| two cores (`taskset -c 0,1`, `JOBS=2`), not retaken on the release RTL | 58 min 22 s | 90 min |
+| two cores (`taskset -c 0,1`, `JOBS=2`), release RTL, CI list without the 19 tests of the reset, meeting-request and review groups | 48 min 32 s | 90 min |
 
 ## Known issues
 
