@@ -260,10 +260,10 @@ Registers
 
 Registers are 32 bits wide at 4-byte aligned offsets. Addresses not listed, and bits
 outside the fields listed for a register, read as zero and ignore writes. The
-exceptions are ``DESC_SIZE``, ``CPL_SIZE`` and ``PART_LEN``, whose whole 32-bit value
-is checked, so a write with a bit set above the legal range is ignored. "RW"
-registers read back what was last written, and a write of a value that a register
-ignores leaves it unchanged. "RO" registers ignore writes. "W1C" bits are cleared by
+exceptions are ``DESC_SIZE``, ``CPL_SIZE``, ``PART_LEN`` and ``KV_HEADS``, whose whole
+32-bit value is checked, so a write with a bit set above the legal range is ignored.
+"RW" registers read back what was last written, and a write of a value that a
+register ignores leaves it unchanged. "RO" registers ignore writes. "W1C" bits are cleared by
 writing 1, and writing 0 leaves them unchanged. "WO" registers read as zero.
 
 When no other access is in progress and the manager holds ``bready`` or ``rready``
@@ -396,7 +396,7 @@ field set.
      - ``KV_HEADS``
      - RW
      - 1
-     - KV head count H, bits 7:0, 1 to 255 (0 is ignored)
+     - KV head count H, 1 to 255 (a write of 0 or above 255 is ignored)
    * - 0x080
      - ``ABORT``
      - WO
@@ -506,9 +506,12 @@ value waits for the write response before it reads.
 When a software write and an update by the block meet on one register, no event of
 the block is lost:
 
-* A W1C write to ``IRQ_STATUS`` clears only the events set before it. A write that is
-  accepted before the record write response that raises ``COMPLETION`` or
-  ``JOB_ERROR`` leaves that bit set.
+* A W1C write to ``IRQ_STATUS`` that is accepted in cycle t clears the bits raised by
+  records whose write response handshake is in cycle t or earlier. A record whose
+  write response handshake comes after cycle t sets its bit again. The write of a
+  record cleared in this way was answered before the W1C write is answered, so a
+  driver that clears ``IRQ_STATUS`` and then reads ``CPL_PROD`` or the completion
+  ring finds the record, and no completion is lost.
 * ``ERR_CLEAR`` clears the log before a failure of the same cycle is logged. A
   failure whose error response is taken after the ``ERR_CLEAR`` write is accepted is
   therefore logged, unless another failure reaches the log before it.
@@ -534,8 +537,12 @@ While ``ENABLE`` is set the block fetches the descriptors from ``DESC_CONS`` up 
 ``DESC_PROD`` in index order and advances ``DESC_CONS`` as each one is read, after
 which its ring entry may be rewritten. Each announced descriptor is read exactly
 once. A doorbell written while ``ENABLE`` is 0 is stored, and the fetch starts when
-``ENABLE`` is set. Clearing ``ENABLE`` stops the issue of further descriptor reads,
-and the descriptors of reads already issued are processed normally.
+``ENABLE`` is set. Clearing ``ENABLE`` stops the reservation of new descriptor slots
+from the second cycle after the write is accepted. The reads of slots reserved before
+then are still issued, also after the write has been answered, and their descriptors
+are processed normally. Every descriptor read that follows the clear therefore lies in
+the slots from ``DESC_CONS`` to ``DESC_PROD`` as they were when the write was
+accepted, and each of those descriptors is read at most once.
 
 A doorbell write with ``(DESC_PROD - DESC_CONS) mod 2^16`` above the ring size is
 ignored and sets ``IRQ_STATUS.RING_ERROR``. A difference equal to the ring size is
