@@ -2,6 +2,7 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tests.h"
@@ -27,6 +28,7 @@ struct PortWatch : AxiObserver {
   void on_read_address(const ReadBurst &burst) override {
     if (in_descriptors(burst.addr)) descriptor_reads.push_back(now());
     if (burst.id < 8 && first_kv == 0) first_kv = now();
+    if (read_address_hook) read_address_hook(burst);
   }
 
   void on_read_beat(const ReadBurst &burst, int beat, uint8_t resp) override {
@@ -62,6 +64,7 @@ struct PortWatch : AxiObserver {
   uint64_t record_address = 0;
   uint64_t record_response = 0;
   uint64_t result_response = 0;
+  std::function<void(const ReadBurst &)> read_address_hook;
   std::function<void(const ReadBurst &, int)> read_beat_hook;
   std::function<void(WriteBurst &)> write_address_hook;
 };
@@ -311,20 +314,36 @@ TB_TEST(irq_clear_meets_record, 0x5EED1102, 8) {
   // record response offset -> cleared bit, and read offset -> counter step
   std::map<int64_t, int> cleared;
   std::map<int64_t, uint32_t> counted;
+  const uint32_t ring_size = 1u << bench.sw.rings.cpl_log2;
   sweep(-8, static_cast<int>(kIrqSetBound) + 2, [&](int delta) {
     bench.write(reg::kIrqStatus, 0x7);
     const uint32_t done_before = bench.read(reg::counter(reg::kJobsDone));
-    bench.sw.submit(job, expect_ok());
+    const uint16_t slot_index = bench.sw.cons();
+    const uint16_t index = bench.sw.submit(job, expect_ok());
     const uint64_t doorbell = ring_doorbell(bench);
     tick_to_accept(bench, doorbell + aim.span(doorbell) + delta, lag);
     const uint64_t clear_id = bench.regs.enqueue_write(reg::kIrqStatus, reg::kIrqCompletion);
     const uint64_t count_id = bench.regs.enqueue_side_read(reg::counter(reg::kJobsDone));
+    const uint64_t prod_id = bench.regs.enqueue_read(reg::kCplProd);
+
+    // the ring slot as it stands when the CPL_PROD read is answered
+    uint8_t slot_bytes[16] = {};
+    bool slot_taken = false;
+    bench.wait(
+        [&] {
+          if (!slot_taken && bench.regs.done(prod_id)) {
+            bench.mem.read(bench.sw.rings.cpl_base + 16 * (slot_index & (ring_size - 1)), slot_bytes, 16);
+            slot_taken = true;
+          }
+          return slot_taken && bench.regs.done(clear_id) && bench.regs.done(count_id);
+        },
+        bench.register_timeout, "the clear, the counter read and the CPL_PROD read");
     bench.sw.wait_done(kJobTimeout);
-    wait_ops(bench, {clear_id, count_id}, "the clear and the counter read");
     const uint64_t response = watch.record_response;
     aim.learn(doorbell, response);
     const AxilOp &clear = bench.regs.op(clear_id);
     const AxilOp &count = bench.regs.op(count_id);
+    const AxilOp &prod = bench.regs.op(prod_id);
     const uint64_t settle = std::max(response, clear.done_cycle) + kIrqSetBound + 4;
     if (bench.cycle() < settle) bench.tick(settle - bench.cycle());
 
@@ -336,12 +355,28 @@ TB_TEST(irq_clear_meets_record, 0x5EED1102, 8) {
     counted[read_offset] = step;
     TB_INFO("W1C %+lld and counter read %+lld cycles from the write response: COMPLETION %d, counter step %u",
             static_cast<long long>(offset), static_cast<long long>(read_offset), completion ? 1 : 0, step);
-    if (offset <= 0)
-      TB_CHECK(completion, "W1C accepted %lld cycles from the record's write response cleared its COMPLETION",
-               static_cast<long long>(offset));
-    if (offset > static_cast<int64_t>(kIrqSetBound))
+    if (offset < 0)
+      TB_CHECK(completion, "W1C accepted %lld cycles before the record's write response cleared its COMPLETION",
+               static_cast<long long>(-offset));
+    else
       TB_CHECK(!completion, "W1C accepted %lld cycles after the record's write response left COMPLETION set",
                static_cast<long long>(offset));
+
+    // a cleared COMPLETION must leave its record visible to a read issued after the W1C response
+    TB_CHECK(prod.first_cycle > clear.done_cycle, "CPL_PROD read presented in %" PRIu64
+             " before the W1C response in %" PRIu64, prod.first_cycle, clear.done_cycle);
+    if (!completion) {
+      const uint16_t want = static_cast<uint16_t>(slot_index + 1);
+      TB_CHECK(static_cast<uint16_t>(prod.result) == want,
+               "W1C at %+lld cleared COMPLETION, then CPL_PROD read %u, expected %u", static_cast<long long>(offset),
+               prod.result, want);
+      const Record seen = Record::decode(slot_bytes);
+      const bool want_phase = ((slot_index >> bench.sw.rings.cpl_log2) & 1) == 0;
+      TB_CHECK(seen.phase() == want_phase && seen.index == index,
+               "W1C at %+lld cleared COMPLETION, then ring slot %u held index %u phase %d, expected index %u phase %d",
+               static_cast<long long>(offset), slot_index, seen.index, seen.phase() ? 1 : 0, index,
+               want_phase ? 1 : 0);
+    }
     TB_CHECK(step <= 1, "OK record counter read %u beside one record, %u before it", count.result, done_before);
     consume(bench);
     return offset;
@@ -356,6 +391,9 @@ TB_TEST(irq_clear_meets_record, 0x5EED1102, 8) {
       TB_ERROR("OK record counter read at %+lld reads the old value after a step", static_cast<long long>(offset));
     stepped = stepped || step;
   }
+  for (int64_t offset : {-1, 0, 1})
+    TB_CHECK(cleared.count(offset), "no W1C accepted %+lld cycles from a record's write response",
+             static_cast<long long>(offset));
   std::string outcomes;
   for (const auto &[offset, bit] : cleared)
     outcomes += (offset == 0 ? "[" : "") + std::to_string(bit) + (offset == 0 ? "]" : "");
@@ -522,29 +560,94 @@ TB_TEST(enable_clear_meets_descriptor_read, 0x5EED1106, 8) {
   env.start();
   for (uint8_t s = 1; s <= 3; s++) env.work.sequence(s, 16);
 
+  // descriptor reads by handshake cycle, and those still in flight
+  struct SlotRead {
+    uint64_t cycle;
+    uint32_t first;
+    int count;
+  };
+  const uint32_t ring_size = 1u << bench.sw.rings.desc_log2;
+  std::vector<SlotRead> slot_reads;
+  std::map<uint32_t, int> reads_of_slot;
+  int in_flight = 0;
+  watch.read_address_hook = [&](const ReadBurst &burst) {
+    if (!watch.in_descriptors(burst.addr)) return;
+    const auto first = static_cast<uint32_t>((burst.addr - bench.sw.rings.desc_base) / 64);
+    slot_reads.push_back({watch.now(), first, burst.len + 1});
+    for (int beat = 0; beat <= burst.len; beat++) reads_of_slot[(first + beat) % ring_size]++;
+    in_flight++;
+  };
+  watch.read_beat_hook = [&](const ReadBurst &burst, int beat) {
+    if (watch.in_descriptors(burst.addr) && beat == burst.len) in_flight--;
+  };
+
   bench.sw.submit(env.work.job(1, 0, 16, 1, false), expect_ok());
   const uint64_t doorbell = ring_doorbell(bench);
   bench.wait([&] { return watch.descriptor_read_from(doorbell) != 0; }, 2000, "the descriptor read");
   for (uint8_t s = 2; s <= 3; s++) bench.sw.submit(env.work.job(s, 0, 16, 1, false), expect_ok());
   const uint64_t second = ring_doorbell(bench);
-  const AxilOp &disable = access(bench, bench.regs.enqueue_write(reg::kCtrl, 0), "ENABLE clear");
-  const uint64_t stopped = disable.done_cycle;
+
+  // DESC_CONS read in the cycle in which the clear is accepted
+  const uint64_t disable_id = bench.regs.enqueue_write(reg::kCtrl, 0);
+  const uint64_t cons_id = bench.regs.enqueue_side_read(reg::kDescCons);
+  wait_ops(bench, {disable_id, cons_id}, "the ENABLE clear and the DESC_CONS read");
+  const AxilOp &disable = bench.regs.op(disable_id);
+  const AxilOp &cons_read = bench.regs.op(cons_id);
+  const auto window_lo = static_cast<uint16_t>(cons_read.result);
+  const uint16_t window_hi = bench.sw.prod();
   TB_INFO("descriptor read in %" PRIu64 ", second doorbell in %" PRIu64 ", ENABLE clear accepted in %" PRIu64
-          " and answered in %" PRIu64,
-          watch.descriptor_read_from(doorbell), second, disable.accept_cycle, stopped);
+          " and answered in %" PRIu64 ", window %u to %u",
+          watch.descriptor_read_from(doorbell), second, disable.accept_cycle, disable.done_cycle, window_lo,
+          window_hi);
+  TB_CHECK(cons_read.accept_cycle == disable.accept_cycle,
+           "DESC_CONS read accepted in %" PRIu64 ", the ENABLE clear in %" PRIu64, cons_read.accept_cycle,
+           disable.accept_cycle);
   TB_CHECK(watch.descriptor_data == 0, "the descriptor data returned before ENABLE was cleared");
-  bench.tick(1500);
+
+  // reads still to come, then a stretch with none
+  constexpr uint64_t kQuietCycles = 2000;
+  bench.wait([&] { return bench.cycle() > disable.done_cycle && in_flight == 0; }, 5000,
+             "the descriptor reads after the ENABLE clear");
+  const uint64_t settled = bench.cycle();
+  bench.tick(kQuietCycles);
+  const uint64_t late = watch.descriptor_read_from(settled + 1);
+  TB_CHECK(late == 0, "descriptor read in cycle %" PRIu64 ", %" PRIu64 " cycles after the reads were done in %" PRIu64
+           " with ENABLE clear", late, late - settled, settled);
+
+  const uint32_t window = static_cast<uint16_t>(window_hi - window_lo);
+  std::vector<uint16_t> read_after;
+  for (const SlotRead &read : slot_reads) {
+    if (read.cycle <= disable.accept_cycle) continue;
+    const uint32_t from_lo = (read.first + ring_size - window_lo % ring_size) % ring_size;
+    TB_CHECK(from_lo + read.count <= window,
+             "descriptor read in cycle %" PRIu64 " of slots %u to %u after the ENABLE clear, window %u to %u",
+             read.cycle, read.first, read.first + read.count - 1, window_lo, window_hi);
+    for (int k = 0; k < read.count; k++) read_after.push_back(static_cast<uint16_t>(window_lo + from_lo + k));
+  }
+  for (const auto &[slot, reads] : reads_of_slot)
+    TB_CHECK(reads == 1, "descriptor slot %u read %d times", slot, reads);
 
   const uint16_t fetched = static_cast<uint16_t>(bench.read(reg::kDescCons));
   TB_CHECK(fetched >= 1, "the descriptor read outstanding when ENABLE was cleared was not taken");
-  TB_CHECK(watch.descriptor_read_from(stopped + 1) == 0,
-           "descriptor read in cycle %" PRIu64 " after ENABLE was cleared in %" PRIu64,
-           watch.descriptor_read_from(stopped + 1), stopped);
+  TB_CHECK(fetched == reads_of_slot.size(), "DESC_CONS reads %u with %zu descriptor slots read", fetched,
+           reads_of_slot.size());
   TB_CHECK(bench.sb.records == fetched, "%llu records for %u descriptors fetched",
            static_cast<unsigned long long>(bench.sb.records), fetched);
-  TB_INFO("DESC_CONS reads %u of 3 with ENABLE clear", fetched);
+  for (uint16_t index : read_after)
+    TB_CHECK(record_of(bench, index) != nullptr, "descriptor %u read after the ENABLE clear has no record", index);
+  TB_INFO("DESC_CONS reads %u of 3 with ENABLE clear, %zu descriptors read after the clear", fetched,
+          read_after.size());
+
+  // the rest of the ring once ENABLE is set again
   bench.sw.enable(true);
   bench.sw.wait_done(kJobTimeout);
+  TB_CHECK(bench.read(reg::kDescCons) == window_hi, "DESC_CONS reads %u after ENABLE was set again, DESC_PROD %u",
+           bench.read(reg::kDescCons), window_hi);
+  for (uint16_t index = 0; index < window_hi; index++) {
+    TB_CHECK(reads_of_slot[index % ring_size] == 1, "descriptor slot %u read %d times", index,
+             reads_of_slot[index % ring_size]);
+    TB_CHECK(record_of(bench, index) != nullptr, "descriptor %u has no record", index);
+  }
 
   // RING_RESET and ENABLE in one write, with ENABLE clear and the block idle before it
   bench.sw.enable(false);
@@ -788,16 +891,23 @@ TB_TEST(reg_write_masks, 0x5EED110D, 8) {
       {reg::kSoftmaxScale, 0xFFFFFFFF, "SOFTMAX_SCALE"}, {reg::kPoolBaseLo, 0xFFFFF800, "POOL_BASE_LO"},
       {reg::kPoolBaseHi, 0xFFFFFFFF, "POOL_BASE_HI"},   {reg::kPoolPages, 0xFFFFFFFF, "POOL_PAGES"},
       {reg::kScaleBaseLo, 0xFFFFFFC0, "SCALE_BASE_LO"}, {reg::kScaleBaseHi, 0xFFFFFFFF, "SCALE_BASE_HI"},
-      {reg::kKvHeads, 0xFF, "KV_HEADS"},
   };
   for (const Mask &mask : masks) {
     bench.write(mask.addr, 0xFFFFFFFF);
     const uint32_t got = bench.read(mask.addr);
     TB_CHECK(got == mask.want, "%s reads 0x%08x after a write of all ones, expected 0x%08x", mask.name, got, mask.want);
   }
-  bench.write(reg::kKvHeads, 3);
-  bench.write(reg::kKvHeads, 0x101);
-  TB_CHECK(bench.read(reg::kKvHeads) == 1, "KV_HEADS reads %u after writes of 3 and 0x101", bench.read(reg::kKvHeads));
+
+  // KV_HEADS takes 1 to 255 and ignores any other 32-bit value
+  const std::pair<uint32_t, uint32_t> heads[] = {
+      {255, 255}, {0xFFFFFFFF, 255}, {0x101, 255}, {0x100, 255}, {0, 255},
+      {3, 3},     {0x101, 3},        {0xFFFFFFFF, 3}, {1, 1},    {0x1FF, 1},
+  };
+  for (const auto &[value, want] : heads) {
+    bench.write(reg::kKvHeads, value);
+    const uint32_t got = bench.read(reg::kKvHeads);
+    TB_CHECK(got == want, "KV_HEADS reads %u after a write of 0x%x, expected %u", got, value, want);
+  }
   bench.write(reg::kIrqEnable, 0);
   bench.write(reg::kSoftmaxScale, kDefaultSoftmaxScale);
   env.finish();
