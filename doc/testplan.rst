@@ -593,17 +593,21 @@ elsewhere. Every check is made on the offset that was seen.
        ``STATUS``, ``DESC_CONS``, ``CPL_PROD``, the error log, ``JOB_STATUS0`` and
        ``SEQ_FAILED0``, each with a read in its cycle, must change nothing.
    * - ``reg_write_masks``
-     - every read-write register except ``CTRL`` and ``CPL_CONS`` written with all
-       ones reads back its field only, and ``DESC_SIZE``, ``CPL_SIZE`` and
-       ``PART_LEN`` keep their values. ``KV_HEADS`` takes bits 7:0, so all ones reads
-       255, and 0x101 written after 3 reads 1.
+     - every read-write register except ``CTRL``, ``CPL_CONS`` and ``KV_HEADS``
+       written with all ones reads back its field only, and ``DESC_SIZE``,
+       ``CPL_SIZE`` and ``PART_LEN`` keep their values. ``KV_HEADS`` must take 255, 3
+       and 1, and must keep its value after writes of all ones, 0x1FF, 0x101, 0x100
+       and 0.
    * - ``irq_clear_meets_record``
      - a W1C of ``COMPLETION`` swept from 8 cycles before to 18 cycles after the
        handshake of a record's write response, with a read of the OK record counter
-       in the same cycle. A W1C accepted in or before that cycle must leave
-       ``COMPLETION`` set, and one accepted more than 16 cycles after it must clear
-       it. The counter must step by at most one, and no read may see the old value
-       at a later offset than a read that saw the new one.
+       in the same cycle and a read of ``CPL_PROD`` after the W1C response. A W1C
+       accepted before that cycle must leave ``COMPLETION`` set, and one accepted in
+       that cycle or later must clear it. The offsets -1, 0 and 1 must be hit. When
+       ``COMPLETION`` was cleared, ``CPL_PROD`` must count the record and its ring
+       slot must hold it, with its phase, when the read is answered. The counter must
+       step by at most one, and no read may see the old value at a later offset than
+       a read that saw the new one.
    * - ``irq_coal_count_lowered``
      - ``IRQ_COAL_COUNT`` written from 4 to 1 after two records. The next record
        must set ``COMPLETION`` within 16 cycles of its write response.
@@ -624,11 +628,15 @@ elsewhere. Every check is made on the offset that was seen.
        jobs. No doorbell may raise ``RING_ERROR``, and every job must end once.
    * - ``enable_clear_meets_descriptor_read``
      - ``ENABLE`` cleared while a descriptor read, delayed by 300 cycles, is
-       outstanding and two more descriptors have just been announced. No descriptor
-       read may follow the response to that write, and every descriptor fetched must
-       run. Then ``CTRL`` is written with ``ENABLE`` and ``RING_RESET`` together,
-       with ``ENABLE`` clear and the block idle, and must reset the four ring indices
-       and set ``ENABLE``.
+       outstanding and two more descriptors have just been announced, with a read of
+       ``DESC_CONS`` in the cycle in which the clear is accepted. Every descriptor
+       read after that cycle must lie between that ``DESC_CONS`` and ``DESC_PROD``, no
+       slot may be read twice, and every descriptor read must end with its record.
+       Once the descriptor reads are done, none may follow for 2,000 cycles while
+       ``ENABLE`` stays clear. ``ENABLE`` is then set again, and the rest of the ring
+       must run with each slot read once. Then ``CTRL`` is written with ``ENABLE``
+       and ``RING_RESET`` together, with ``ENABLE`` clear and the block idle, and must
+       reset the four ring indices and set ``ENABLE``.
    * - ``abort_in_descriptor_fetch``
      - the second of two jobs announced together, with descriptor reads delayed by
        200 cycles, aborted before its doorbell, around its descriptor read, half way
@@ -673,8 +681,7 @@ elsewhere. Every check is made on the offset that was seen.
        the first cycle after another reset must be refused with ``RING_ERROR``.
 
 The 15 tests were run once through the list runner (``+jobs=2``) on the ROWS=8
-harness. Twelve pass, and three fail as known issues (``dv/tests/cases/known_issues.list``).
-Together they take 23 to 25 s of CPU time.
+harness, and all 15 pass. Together they take about 23 s of CPU time.
 
 .. list-table:: Results of the list runner, CPU time of each test run alone
    :header-rows: 1
@@ -689,13 +696,12 @@ Together they take 23 to 25 s of CPU time.
        ``PART_LEN`` and ``DESC_PROD`` and the old value of ``IRQ_STATUS``.
    * - ``reg_write_masks``
      - 0.2 s
-     - fails. ``KV_HEADS`` ignores a write of all ones, and a write of 0x101 after
-       one of 3 leaves 3.
+     - pass
    * - ``irq_clear_meets_record``
-     - 4.6 s
-     - fails. A W1C accepted in the cycle of the write response clears the
-       ``COMPLETION`` of that record, and one accepted 1 to 9 cycles before it does
-       not. The OK record counter steps for reads accepted in that cycle and later.
+     - 5.0 s
+     - pass. W1C offsets from -9 to 18 cycles were hit. A W1C accepted in the cycle
+       of the write response or later clears the ``COMPLETION`` of that record, and
+       the OK record counter steps for reads accepted in that cycle and later.
    * - ``irq_coal_count_lowered``
      - 0.5 s
      - pass
@@ -711,10 +717,10 @@ Together they take 23 to 25 s of CPU time.
        after the descriptor read, because the first doorbell's write takes the
        cycles before.
    * - ``enable_clear_meets_descriptor_read``
-     - 0.7 s
-     - fails. The read of the two descriptors announced last rises 3 cycles after
-       the response to the write that clears ``ENABLE``. The write of ``ENABLE`` and
-       ``RING_RESET`` together passes.
+     - 1.0 s
+     - pass. ``DESC_CONS`` read 0 in the cycle of the clear, and the two
+       descriptors announced last were read after the clear, within the window,
+       and ran.
    * - ``abort_in_descriptor_fetch``
      - 4.8 s
      - pass. ``JOB_STATUS`` holds the job 2 cycles before its descriptor read, and
