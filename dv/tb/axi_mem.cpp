@@ -385,6 +385,7 @@ void AxiMemory::accept_write_address(const WritePortOut &out, uint64_t cycle) {
   if (out.awburst != 1) TB_ERROR("wr: awburst %d is not INCR (0x%llx)", out.awburst, addr);
   if (out.awsize != 6) TB_ERROR("wr: awsize %d is not 6 (0x%llx)", out.awsize, addr);
   if (burst.addr % 64) TB_ERROR("wr: burst at unaligned 0x%llx", addr);
+  if (burst.len > 31) TB_ERROR("wr: awlen %d above 31 (0x%llx)", burst.len, addr);
   if ((burst.addr & 0xFFF) + static_cast<uint64_t>(burst.len + 1) * kBeatBytes > 4096)
     TB_ERROR("wr: burst at 0x%llx awlen %d crosses 4 KB", addr, burst.len);
   if (burst.id > 2) TB_ERROR("wr: awid %d is not 0, 1 or 2 (0x%llx)", burst.id, addr);
