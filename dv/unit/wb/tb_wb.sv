@@ -8,6 +8,7 @@ module tb_wb;
   parameter int unsigned ROWS = MAX_ROWS;
   localparam int unsigned SEED_WB = 32'h5742_0001;
   localparam int unsigned SEED_WB_CUT = 32'h5742_0C07;
+  localparam int unsigned SEED_WB_READY = 32'h5742_0E11;
   localparam int unsigned RESET_AT = 12000;
   localparam int unsigned WATCHDOG = 600000;
   localparam int unsigned MAX_PARTS = 256;
@@ -18,7 +19,12 @@ module tb_wb;
     input int seed,
     input int qtok_limit
   );
+  import "DPI-C" function int wb_build_ready(
+    input int seed,
+    input int qtok_limit
+  );
   import "DPI-C" function int wb_job_qtok(input int job);
+  import "DPI-C" function int wb_job_read_hold(input int job);
   import "DPI-C" function int wb_job_parts(input int job);
   import "DPI-C" function longint wb_job_out(input int job);
   import "DPI-C" function longint wb_job_scratch(input int job);
@@ -142,6 +148,9 @@ module tb_wb;
   status_e job_error_status[NUM_JOBS];
   longint unsigned job_error_addr[NUM_JOBS];
   int kill_at[NUM_JOBS];
+  int job_read_hold[NUM_JOBS];
+  int read_release = 0;
+  bit err_hold = 1'b0;
 
   function automatic int job_of_addr(input longint unsigned addr);
     return int'((addr - REGION_BASE) / REGION_SIZE);
@@ -316,7 +325,7 @@ module tb_wb;
         check(err_if.addr == job_error_addr[job], $sformatf(
               "error address of job %0d: %h, expected %h", job, err_if.addr, job_error_addr[job]));
       end
-      err_if.ready <= seldom(12);
+      err_if.ready <= !err_hold && seldom(12);
     end
   end
 
@@ -501,7 +510,8 @@ module tb_wb;
         if (read_q[p].size() != 0 && often(4)) begin
           automatic int pick = -1;
           foreach (read_q[p][index]) begin
-            if (read_q[p][index].due <= cycle && (pick < 0 || often(1))) begin
+            if (read_q[p][index].due <= cycle && (pick < 0 || often(1)) &&
+                job_read_hold[job_of_addr(read_q[p][index].addr)] <= read_release) begin
               pick = index;
             end
           end
@@ -654,11 +664,17 @@ module tb_wb;
     end
   end
 
-  task automatic load_run(input int seed);
-    jobs = wb_build(seed, ROWS / GROUP_HEADS);
+  task automatic load_run(input int seed, input bit ready_list);
+    jobs = ready_list ? wb_build_ready(seed, ROWS / GROUP_HEADS) : wb_build(seed, ROWS / GROUP_HEADS);
     parts_total = 0;
+    read_release = 0;
+    err_hold = ready_list;
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      job_read_hold[job] = 0;
+    end
     for (int job = 0; job < jobs; job++) begin
       job_qtok[job] = wb_job_qtok(job);
+      job_read_hold[job] = wb_job_read_hold(job);
       job_parts[job] = wb_job_parts(job);
       job_out[job] = wb_job_out(job);
       job_scratch[job] = wb_job_scratch(job);
@@ -717,31 +733,7 @@ module tb_wb;
     if (stall_cycles >= STALL_LIMIT) $fatal(1, "tb_wb: no progress for %0d cycles", STALL_LIMIT);
   end
 
-  initial begin
-    void'($urandom(SEED_WB));
-
-    // a first job set, cut by a reset in mid-traffic
-    load_run(SEED_WB_CUT);
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    while (cycle < RESET_AT) begin
-      @(posedge clk);
-    end
-    check(retired > 0 && retired < parts_total, "reset falls in mid-traffic");
-    rst_n <= 1'b0;
-    repeat (4) @(posedge clk);
-
-    // a second set runs to the end, offered from the first cycle after reset
-    load_run(SEED_WB);
-    releasing <= 1'b1;
-    @(posedge clk);
-    releasing <= 1'b0;
-    rst_n <= 1'b1;
-    while (retired < parts_total || add_done < ADDS) begin
-      @(posedge clk);
-    end
-    repeat (100) @(posedge clk);
-
+  task automatic check_run_end();
     for (int job = 0; job < jobs; job++) begin
       check(job_errors_seen[job] == int'(job_error_expected[job]), $sformatf(
             "job %0d reported %0d errors, expected %0d",
@@ -753,15 +745,95 @@ module tb_wb;
         check(job_error_expected[job], $sformatf("job %0d never hit its injected error", job));
       end
     end
-    check(first_checked, "first cycle after reset observed");
-    check(add_done == ADDS, "every fp64 add checked");
     check(aw_q.size() == 0 && open_q.size() == 0 && reads_open() == 0, "memory models drained");
     check(
         dut.u_comb.u_read.held == '0 && !dut.u_comb.present_full &&
               !dut.u_conv.busy && dut.occupancy == '0,
         "unit idle at the end");
-    passed += int'(wb_checks_passed());
+  endtask
+
+  // pops of the ready list with both heads eligible, and two of them in a row
+  localparam int unsigned STEP_LIMIT = 100000;
+
+  logic both_popped;
+  int unsigned both_twice = 0;
+
+  always @(posedge clk) begin
+    automatic bit both = rst_n && dut.u_ready.pop && dut.u_ready.short_can && dut.u_ready.long_can;
+    if (both && both_popped) begin
+      both_twice++;
+    end
+    both_popped <= both;
+  end
+
+  initial begin
+    int unsigned step_start;
+
+    void'($urandom(SEED_WB));
+
+    // a first job set, cut by a reset in mid-traffic
+    load_run(SEED_WB_CUT, 1'b0);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (cycle < RESET_AT) begin
+      @(posedge clk);
+    end
+    check(retired > 0 && retired < parts_total, "reset falls in mid-traffic");
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+
+    // a second set runs to the end, offered from the first cycle after reset
+    load_run(SEED_WB, 1'b0);
+    releasing <= 1'b1;
+    @(posedge clk);
+    releasing <= 1'b0;
+    rst_n <= 1'b1;
+    while (retired < parts_total || add_done < ADDS) begin
+      @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    check_run_end();
+    check(first_checked, "first cycle after reset observed");
+    check(add_done == ADDS, "every fp64 add checked");
     $display("tb_wb: %0d jobs, %0d partitions, %0d cycles", jobs, parts_total, cycle);
+
+    // ready list with a short and a long head eligible at two pops in a row
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    load_run(SEED_WB_READY, 1'b1);
+    rst_n <= 1'b1;
+    step_start = cycle;
+    while (dut.u_ready.alloc_found && cycle - step_start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    check(!dut.u_ready.alloc_found, "ready list: every combine entry taken");
+    read_release = 1;
+
+    step_start = cycle;
+    while (!(err_if.valid && dut.u_ready.listed == 2'b11 && $countones(dut.u_ready.ready) == 3 &&
+             !dut.u_ready.alloc_found) && cycle - step_start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    check(err_if.valid && dut.u_ready.listed == 2'b11 && $countones(dut.u_ready.ready) == 3,
+          "ready list: three jobs wait in both lists behind a held error report");
+    read_release = 2;
+
+    step_start = cycle;
+    while (dut.u_ready.due != '1 && cycle - step_start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    check(dut.u_ready.due == '1, "ready list: every combine entry due");
+    err_hold = 1'b0;
+
+    while (retired < parts_total) begin
+      @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    check_run_end();
+    check(both_twice != 0, "ready list: both heads eligible at two pops in a row");
+
+    passed += int'(wb_checks_passed());
+    $display("tb_wb: ready list, %0d jobs, %0d partitions, %0d cycles", jobs, parts_total, cycle);
     $display("tb_wb: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_wb: failures");

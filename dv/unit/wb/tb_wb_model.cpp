@@ -52,6 +52,7 @@ struct Job {
   uint64_t write_error = 0; // a write covering this address answers SLVERR
   bool write_error_all = false;  // and so does every later output write of the job
   uint64_t read_error = 0;  // a scratch read covering this address answers SLVERR
+  int read_hold = 0;        // scratch reads wait for release step read_hold of the testbench
   // expectations
   std::array<std::array<uint16_t, kLanes>, kRows> out{};
   std::array<uint32_t, kRows> lse{};
@@ -468,7 +469,34 @@ int wb_build(int seed, int qtok_limit) {
   return (int)jobs.size();
 }
 
+// The first job holds combine entry 0 until the next three fill the others, so the long job
+// behind them takes entry 0 last. Two short jobs and a long one then wait in both lists, and the
+// held error report of the direct job at the end keeps the entries from retiring until all are due.
+int wb_build_ready(int seed, int qtok_limit) {
+  rng.seed((uint64_t)seed);
+  max_qtok = qtok_limit;
+  build_tables();
+  jobs.clear();
+  memory.clear();
+  const int long_qtok = std::min(4, max_qtok);
+  const int long_count = 16 / long_qtok;
+  int index = 0;
+  for (int job = 0; job < 4; job++) {
+    build_job(index++, 2, kRandom, 1);
+    jobs.back().read_hold = job == 0 ? 1 : 2;
+  }
+  build_job(index++, long_count, kRandom, long_qtok);
+  build_job(index++, 2, kRandom, 1);
+  build_job(index++, long_count, kRandom, long_qtok);
+  build_job(index++, 2, kRandom, 1);
+  build_job(index++, 1, kRandom, 1);
+  for (Job& job : jobs) expect_job(job);
+  jobs.back().write_error = jobs.back().out_ptr;
+  return (int)jobs.size();
+}
+
 int wb_job_qtok(int job) { return jobs[job].qtok; }
+int wb_job_read_hold(int job) { return jobs[job].read_hold; }
 int wb_job_parts(int job) { return (int)jobs[job].parts.size(); }
 long long wb_job_out(int job) { return (long long)jobs[job].out_ptr; }
 long long wb_job_scratch(int job) { return (long long)jobs[job].scratch_ptr; }
