@@ -1,5 +1,6 @@
 #include "axi_mem.h"
 
+#include <algorithm>
 #include <cstring>
 #include <string>
 
@@ -97,6 +98,13 @@ void AxiMemory::account(const std::array<int, kReadPorts> &states) {
     stats.use[ports_[p].use]++;
     if (ports_[p].use == kUseIdle) stats.idle_by_state[states[p] < 0 ? kFetchStates : states[p]]++;
   }
+}
+
+uint64_t AxiMemory::read_address_wait() const {
+  uint64_t longest = 0;
+  for (const auto &port : ports_)
+    if (port.ar_waiting) longest = std::max(longest, cycle_ - port.ar_valid_since);
+  return longest;
 }
 
 void AxiMemory::clear_stats() {

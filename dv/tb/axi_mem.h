@@ -189,6 +189,8 @@ class AxiMemory {
   bool any_error(uint64_t addr, size_t len, bool write) const;
 
   int outstanding(int port) const { return static_cast<int>(ports_[port].bursts.size()); }
+  // cycles since the oldest arvalid that still waits for arready rose, 0 when none waits
+  uint64_t read_address_wait() const;
   size_t writes_in_flight() const { return write_.bursts.size() + write_.responses.size(); }
   bool idle() const;
   const PortStats &stats(int port) const { return ports_[port].stats; }

@@ -92,6 +92,7 @@ void Scoreboard::reset() {
   for (auto it = regions_.begin(); it != regions_.end();)
     it = (it->second.job && it->second.job->discarded) ? regions_.erase(it) : std::next(it);
   burst_appends_.clear();
+  released_.clear();
   for (auto it = append_lines_.begin(); it != append_lines_.end();) {
     auto &writers = it->second.writers;
     writers.erase(std::remove_if(writers.begin(), writers.end(), [](const AppendWriter &w) { return w.job->discarded; }),
@@ -109,10 +110,21 @@ void Scoreboard::add_append_line(uint64_t lo, uint64_t hi, Job &job) {
 }
 
 void Scoreboard::drop_append_writer(Job &job) {
+  // a read that rose before the release may arrive later, so the history reaches back to the
+  // oldest arvalid still waiting
+  const uint64_t horizon = cycle_ - std::min(cycle_, axi_.read_address_wait() + 2);
+  released_.erase(std::remove_if(released_.begin(), released_.end(),
+                                 [&](const ReleasedRange &range) { return range.released < horizon; }),
+                  released_.end());
   for (uint64_t key : job.append_keys) {
     const auto found = append_lines_.find(key);
     if (found == append_lines_.end()) continue;
     auto &writers = found->second.writers;
+    for (const auto &writer : writers) {
+      if (writer.job != &job) continue;
+      const uint64_t released = writer.state == WriteState::Done ? writer.answered : cycle_;
+      released_.push_back(ReleasedRange{key, found->second.end, &job, released});
+    }
     writers.erase(std::remove_if(writers.begin(), writers.end(), [&](const AppendWriter &w) { return w.job == &job; }),
                   writers.end());
     if (writers.empty()) append_lines_.erase(found);
@@ -367,18 +379,7 @@ void Scoreboard::on_read_address(const ReadBurst &burst) {
   bool shared = false;
   for (const auto &[lo, hi] : shared_reads)
     if (burst.addr < hi && burst.end() > lo) shared = true;
-  for (auto it = append_lines_.lower_bound(burst.addr >= 64 ? burst.addr - 64 : 0);
-       !shared && it != append_lines_.end() && it->first < burst.end(); ++it) {
-    if (it->second.end <= burst.addr) continue;
-    for (const auto &writer : it->second.writers) {
-      if (writer.job->done) continue;
-      if (writer.state == WriteState::Done) continue;
-      TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") before the append write of job %u "
-               "to 0x%" PRIx64 " is acknowledged",
-               burst.port, burst.id, burst.addr, burst.end(), writer.job->index, it->first);
-    }
-  }
-
+  if (!shared) check_pending_appends(burst);
   if (!shared && !failed_appends_.empty()) check_failed_ranges(burst);
   if (!marked_.empty()) check_marked_read(burst);
 
@@ -447,6 +448,10 @@ void Scoreboard::on_write_address(WriteBurst &burst) {
     record_writes_++;
   } else if (burst.id == kWidCompletion) {
     TB_ERROR("awid 1 used for 0x%" PRIx64 ", outside the completion ring", burst.addr);
+  } else {
+    uint64_t start = 0;
+    const Region *region = region_at(burst.addr, &start);
+    if (region && region->job && region->kind == Kind::Output) check_combine_burst(*region->job, burst);
   }
 }
 
@@ -571,8 +576,11 @@ void Scoreboard::on_write_response(const WriteBurst &burst) {
       if (!failed) job->answered[key] = cycle_;
       const auto line = append_lines_.find(key);
       if (line == append_lines_.end()) continue;
-      for (auto &writer : line->second.writers)
-        if (writer.job == job && writer.state == WriteState::Issued) writer.state = WriteState::Done;
+      for (auto &writer : line->second.writers) {
+        if (writer.job != job || writer.state != WriteState::Issued) continue;
+        writer.state = WriteState::Done;
+        writer.answered = cycle_;
+      }
     }
     burst_appends_.erase(appended);
   }
@@ -753,6 +761,7 @@ void Scoreboard::complete(Job &job, const Record &record, bool lost) {
   const Memory &view = overlay ? *overlay : mem_;
 
   const bool ok = record.status == kOk;
+  if (ok) check_combine_complete(job);
   if (ok && job.expect.compare) {
     check_attention(view, job);
     if (job.model_ran)
@@ -833,6 +842,71 @@ bool Scoreboard::needs(const Job &job, uint64_t lo, uint64_t hi) const {
     if (overlaps(first, first + 64 * static_cast<uint64_t>(segment.count))) return true;
   }
   return false;
+}
+
+// A read may not rise while a line or scale pair that it overlaps waits for an append write,
+// from the append's submission to its write response, or to its record if it never writes.
+void Scoreboard::check_pending_appends(const ReadBurst &burst) {
+  const uint64_t issue = cycle_ - (burst.accept_cycle - burst.valid_cycle);
+  auto report = [&](const Job &job, uint64_t line, const char *state) {
+    TB_ERROR("rd%d ID %d reads [0x%" PRIx64 ", 0x%" PRIx64 ") from cycle %" PRIu64 ", while the append write of "
+             "job %u to 0x%" PRIx64 " %s",
+             burst.port, burst.id, burst.addr, burst.end(), issue, job.index, line, state);
+  };
+  for (auto it = append_lines_.lower_bound(burst.addr >= 64 ? burst.addr - 64 : 0);
+       it != append_lines_.end() && it->first < burst.end(); ++it) {
+    if (it->second.end <= burst.addr) continue;
+    for (const auto &writer : it->second.writers) {
+      if (writer.job->submit_cycle >= issue) continue;
+      if (writer.state == WriteState::Done && writer.answered < issue) continue;
+      report(*writer.job, it->first, writer.state == WriteState::Done ? "was answered only later" : "is not answered");
+    }
+  }
+  for (const auto &range : released_) {
+    if (burst.addr >= range.hi || burst.end() <= range.lo) continue;
+    if (range.job->submit_cycle >= issue || range.released < issue) continue;
+    report(*range.job, range.lo, "was answered, or its job ended, only later");
+  }
+}
+
+// A split job writes every output row as one burst of four beats, or two at a 4 KB boundary,
+// and its log-sum-exp words in bursts of one beat.
+void Scoreboard::check_combine_burst(Job &job, const WriteBurst &burst) {
+  const Descriptor &desc = job.desc;
+  if (!job.valid || partition_count(desc.len, job.cfg.part_len) < 2) return;
+  const uint64_t lse = desc.out_ptr + kLseOffset;
+  bool shaped = false;
+  if (burst.addr >= lse) {
+    shaped = burst.len == 0 && (burst.addr - lse) % 64 == 0;
+  } else {
+    const uint64_t row = burst.addr - (burst.addr - desc.out_ptr) % kQueryRowBytes;
+    const uint64_t row_end = row + kQueryRowBytes;
+    const uint64_t boundary = (row | 0xFFF) + 1;
+    if (boundary < row_end)
+      shaped = (burst.addr == row && burst.end() == boundary) || (burst.addr == boundary && burst.end() == row_end);
+    else
+      shaped = burst.addr == row && burst.end() == row_end;
+  }
+  if (!shaped)
+    TB_ERROR("split job %u writes [0x%" PRIx64 ", 0x%" PRIx64 ") in one burst, which is not an output row, its "
+             "part on one side of a 4 KB boundary, or one log-sum-exp beat",
+             job.index, burst.addr, burst.end());
+  if (!job.combine_bursts.insert(burst.addr).second)
+    TB_ERROR("split job %u writes a second burst at 0x%" PRIx64, job.index, burst.addr);
+}
+
+void Scoreboard::check_combine_complete(const Job &job) {
+  const Descriptor &desc = job.desc;
+  if (!job.valid || partition_count(desc.len, job.cfg.part_len) < 2) return;
+  const int rows = 8 * desc.n();
+  size_t expected = (desc.n() + 1) / 2;
+  for (int r = 0; r < rows; r++) {
+    const uint64_t row = desc.out_ptr + uint64_t{kQueryRowBytes} * r;
+    expected += (row >> 12) == ((row + kQueryRowBytes - 1) >> 12) ? 1 : 2;
+  }
+  if (job.combine_bursts.size() != expected)
+    TB_ERROR("split job %u ended OK after %zu output and log-sum-exp bursts, its %d rows need %zu", job.index,
+             job.combine_bursts.size(), rows, expected);
 }
 
 // A range answered OKAY may be read by a read that rose after its response.

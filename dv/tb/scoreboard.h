@@ -72,6 +72,8 @@ struct Job {
   uint64_t append_failed = 0;        // mark cycle of its own failed append, 0: not known to fail
   std::map<uint64_t, uint64_t> answered;   // cycle of the OKAY response of each appended line and pair
 
+  std::set<uint64_t> combine_bursts;   // output and log-sum-exp bursts of a split job, by address
+
   bool done = false;
   bool discarded = false;
   bool record_issued = false;
@@ -189,6 +191,14 @@ class Scoreboard : public AxiObserver {
   struct AppendWriter {
     Job *job;
     WriteState state;
+    uint64_t answered = 0;   // cycle of its write response
+  };
+  // a range of an ended append, kept while a read that rose before its release may still arrive
+  struct ReleasedRange {
+    uint64_t lo;
+    uint64_t hi;
+    const Job *job;
+    uint64_t released;
   };
   struct AppendLine {
     uint64_t end;
@@ -212,6 +222,9 @@ class Scoreboard : public AxiObserver {
   void append_failure(Job &job, uint64_t failed, uint64_t mark, const char *cause, uint64_t addr);
   bool needs(const Job &job, uint64_t lo, uint64_t hi) const;
   void check_failed_ranges(const ReadBurst &burst);
+  void check_pending_appends(const ReadBurst &burst);
+  void check_combine_burst(Job &job, const WriteBurst &burst);
+  void check_combine_complete(const Job &job);
   void check_marked_read(const ReadBurst &burst);
   void retire_marks();
 
@@ -240,6 +253,7 @@ class Scoreboard : public AxiObserver {
   std::unordered_map<uint64_t, BurstInfo> bursts_;
   std::unordered_map<uint64_t, PageLines> lines_;
   std::map<uint64_t, AppendLine> append_lines_;
+  std::vector<ReleasedRange> released_;
   std::unordered_map<uint64_t, std::vector<std::pair<uint64_t, Job *>>> burst_appends_;
   uint64_t next_serial_ = 0;
   bza_model::SequenceState sequences_{};
