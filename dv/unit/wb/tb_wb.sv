@@ -468,6 +468,10 @@ module tb_wb;
   read_t read_q[NUM_PORTS][$];
   logic [NUM_PORTS-1:0] scratch_beat;
 
+  function automatic bit read_released(input longint unsigned addr);
+    return job_read_hold[job_of_addr(addr)] <= read_release;
+  endfunction
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_scratch
     assign scratch_beat[p] = scratch_if[p].beat_valid;
 
@@ -510,8 +514,8 @@ module tb_wb;
         if (read_q[p].size() != 0 && often(4)) begin
           automatic int pick = -1;
           foreach (read_q[p][index]) begin
-            if (read_q[p][index].due <= cycle && (pick < 0 || often(1)) &&
-                job_read_hold[job_of_addr(read_q[p][index].addr)] <= read_release) begin
+            automatic bit held = !read_released(read_q[p][index].addr);
+            if (!held && read_q[p][index].due <= cycle && (pick < 0 || often(1))) begin
               pick = index;
             end
           end
@@ -665,7 +669,11 @@ module tb_wb;
   end
 
   task automatic load_run(input int seed, input bit ready_list);
-    jobs = ready_list ? wb_build_ready(seed, ROWS / GROUP_HEADS) : wb_build(seed, ROWS / GROUP_HEADS);
+    if (ready_list) begin
+      jobs = wb_build_ready(seed, ROWS / GROUP_HEADS);
+    end else begin
+      jobs = wb_build(seed, ROWS / GROUP_HEADS);
+    end
     parts_total = 0;
     read_release = 0;
     err_hold = ready_list;
@@ -756,6 +764,10 @@ module tb_wb;
   localparam int unsigned STEP_LIMIT = 100000;
 
   logic both_popped;
+
+  function automatic bit lists_waiting();
+    return err_if.valid && dut.u_ready.listed == 2'b11 && $countones(dut.u_ready.ready) == 3;
+  endfunction
   int unsigned both_twice = 0;
 
   always @(posedge clk) begin
@@ -809,16 +821,14 @@ module tb_wb;
     check(!dut.u_ready.alloc_found, "ready list: every combine entry taken");
     read_release = 1;
 
-    step_start = cycle;
-    while (!(err_if.valid && dut.u_ready.listed == 2'b11 && $countones(dut.u_ready.ready) == 3 &&
-             !dut.u_ready.alloc_found) && cycle - step_start < STEP_LIMIT) begin
+    step_start   = cycle;
+    while (!(lists_waiting() && !dut.u_ready.alloc_found) && cycle - step_start < STEP_LIMIT) begin
       @(posedge clk);
     end
-    check(err_if.valid && dut.u_ready.listed == 2'b11 && $countones(dut.u_ready.ready) == 3,
-          "ready list: three jobs wait in both lists behind a held error report");
+    check(lists_waiting(), "ready list: three jobs wait in both lists behind a held error report");
     read_release = 2;
 
-    step_start = cycle;
+    step_start   = cycle;
     while (dut.u_ready.due != '1 && cycle - step_start < STEP_LIMIT) begin
       @(posedge clk);
     end
