@@ -551,6 +551,101 @@ TEST=hub_saturated_beside_long_combine``, 35 s of wall time). Its combine reads
 16,320 lines at 1.110 beats per cycle while 83 append jobs are submitted and 297 Q
 bursts issued, and the longest stretch without a scratch beat is 89 cycles.
 
+Planted faults
+--------------
+
+A check is shown to fire by a fault planted in a copy of the tree, never in the
+product. A fault that a unit testbench catches in a short run is a row of the mutant
+table and runs in every ``make mutants``. The others below were run once by hand:
+each is a deliberate test bug applied to a copy with ``dv/mutants/apply.py``, and
+its copy was built and run as a mutant is. The same tests pass on the unplanted
+tree.
+
+The write-back testbench ends with a job set for the ready list of
+``bza_wb_ready``. Its first job is a split job whose scratch reads are held until
+the next three split jobs (2 partitions, n = 1) have taken the other combine
+entries, so that the long job behind them (4 partitions, n = 4) takes entry 0 last
+and the turn of the lists goes to the short list. The scratch reads of those three
+jobs are then held until a short, a long and a short job wait in the two lists
+and the error report of the last job, a direct job whose first output write is
+answered SLVERR, waits for ``err.ready``. The testbench holds ``err.ready`` low
+until all four entries are due, so that they are retired in consecutive cycles,
+entry 0 first. The short head is then taken with the long head eligible, and in
+the next cycle both heads are eligible again, so the long head must be taken. The
+testbench fails if no two pops in a row find both heads eligible.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault
+     - Check that fires
+     - Run
+   * - M37: ``long_first <= 1'b0;`` in place of ``long_first <= !pop_long;`` in
+       ``bza_wb_ready.sv``
+     - ``a_lists_alternate``, in the ready-list set
+     - ``make mutant-M37``
+   * - M38: ``target_list`` taken from ``long_can`` in place of ``pop_long``, so the
+       short head is unlinked from the long list
+     - ``g_list[0].a_ends_ready``, in the ready-list set
+     - ``make mutant-M38``
+   * - ``ready_long[target] <= 1'b1;`` in place of ``1'b0`` in the unlink
+     - ``a_long_only_ready``, in the first job set
+     - one-off, ``make unit-wb`` in the copy
+   * - ``if (err_hit[j] || abort_hit[j]) begin`` in place of
+       ``if (err_hit[j] || abort_hit[j] || dep_hit[j]) begin`` in
+       ``bza_job_table.sv``, so a job marked by a failed append is not killed
+     - the scoreboard's check of reads of a failed append's ranges, after the job
+       table checker's ``a_dep_killed``
+     - one-off, ``make -f dv/tb/tb.mk tb-run TEST=hazard_marked_tail_scale_read
+       ROWS=8`` in the copy
+   * - ``beat_last`` of ``bza_wb_div.sv`` also set on every beat of a combined row,
+       so a combine writes its rows in bursts of one beat
+     - the scoreboard's check of combined rows
+     - one-off, ``make -f dv/tb/tb.mk tb-run TEST=split_partitions ROWS=8`` in the
+       copy
+
+M37 and M38 survive the write-back testbench without the ready-list set, and the
+fault of ``a_long_only_ready`` is caught by the first job set as well, because any
+pop leaves the long bit set.
+
+In the first sequence of ``hazard_marked_tail_scale_read`` with the job table
+fault, the scale-pair write of append A is answered SLVERR in cycle 3,670, and
+``a_dep_killed`` fires from cycle 3,675. In cycle 3,678 the younger reader reads
+A's pair, which was never answered OKAY, and the scoreboard reports it as a read of
+a failed append's range. The read rises before the mark cycle (3,686), so the
+marked-job check does not count it. The pending-write rule and the marked-job check
+fire later in the run. Two faults nearer the read were tried first and left the
+check silent, because either hold alone keeps the pair unread: the tail scale-pair
+read issued without waiting in the append path (``!scale_blocked[scale_slot]``
+replaced by ``1'b1`` in ``bza_append_read.sv``, the test passes), and the metadata
+hub's drop of marked append reads without the tail scale-pair requester (the hub
+checker's ``a_mark_issue`` fires in the third sequence, where A's pair was answered
+OKAY).
+
+The fault of the combined rows was planted in a copy that also held a fault in the
+metadata hub's drop of reads of marked append jobs, which ``split_partitions`` cannot
+reach because none of its jobs appends. All of its 99 errors come from the
+scoreboard's check of combined rows: every output beat of its three split jobs is
+a burst of its own, and the first job to end is reported with 33 bursts where its
+8 rows and its log-sum-exp beat need 9.
+
+The tests that these checks bear on pass on the unplanted tree. The 43 lines of
+the CI list whose tests start with ``hazard_`` or ``append_`` ran through the list
+runner with ``+jobs=2``, on the build that the list gives each: 42 passed and
+``append_overlap_five_jobs`` failed as its known issue, in 696 s of CPU time.
+``combine_read_rate``, ``combine_long_four_short``, ``combine_error_last_row`` and
+``combine_abort_middle`` on the ROWS=32 harness and ``split_partitions`` and
+``combine_sibling_write_error`` on the ROWS=8 harness passed, in 199 s of CPU
+time. ``make unit-wb`` passes with the ready-list set.
+
+The ready-list set adds 16,519 cycles to the 74,376 of the write-back testbench,
+about 0.3 s of CPU time to each of its runs in ``make unit`` and in the wb mutants.
+M37 and M38 are killed, and together they took 28 s of CPU time in ``make
+mutants-prepare mutant-M37 mutant-M38 -j2``, the copy of the tree included, each
+mutated model built from the compiler cache. The scoreboard checks of the combined
+rows and of reads against pending appends were not timed apart from the tests.
+
 Soak runs
 ---------
 
