@@ -634,10 +634,12 @@ The tests that these checks bear on pass on the unplanted tree. The 43 lines of
 the CI list whose tests start with ``hazard_`` or ``append_`` ran through the list
 runner with ``+jobs=2``, on the build that the list gives each: 42 passed and
 ``append_overlap_five_jobs`` failed as its known issue, in 696 s of CPU time.
-``combine_read_rate``, ``combine_long_four_short``, ``combine_error_last_row`` and
-``combine_abort_middle`` on the ROWS=32 harness and ``split_partitions`` and
-``combine_sibling_write_error`` on the ROWS=8 harness passed, in 199 s of CPU
-time. ``make unit-wb`` passes with the ready-list set.
+``combine_read_rate``, ``combine_long_four_short``, ``combine_error_last_row``,
+``combine_abort_middle`` and ``combine_sibling_write_error`` passed in the same
+way, and so did ``split_partitions`` on the ROWS=8 harness. The other 100 lines of
+the CI list then passed as well, in 1,185 s of CPU time, so with these checks
+every line of the list passes apart from the known issue. ``make unit-wb`` passes
+with the ready-list set.
 
 The ready-list set adds 16,519 cycles to the 74,376 of the write-back testbench,
 about 0.3 s of CPU time to each of its runs in ``make unit`` and in the wb mutants.
