@@ -459,6 +459,10 @@ PNR_STEP ?= finish
 PNR_wb-ser_UTILIZATION := 20
 PNR_append-write_UTILIZATION := 10
 PNR_fetch-merge_UTILIZATION := 30
+# The walker table cache's read enable enters at a port and meets a macro pin with no
+# register between. The flow repairs hold on global-route parasitics, so this build
+# repairs with a 10 ps margin (the platform counts in ps) for what detailed routing changes.
+PNR_walk-prefetch_HOLD_MARGIN := 10
 
 PNR_qload_TOP := bza_qload
 PNR_sched-queue_TOP := bza_sched_queue
@@ -528,7 +532,8 @@ pnr-%:
 	  SYNTH_TOP=$(PNR_$*_TOP) SYNTH_NAME=$* SYNTH_PARAMS="$(PNR_$*_PARAMS)" \
 	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" \
 	  SYNTH_BOX_MODULES= SYNTH_BOX_LIBS= SYNTH_BOX_LEFS= \
-	  $(if $(PNR_$*_UTILIZATION),CORE_UTILIZATION=$(PNR_$*_UTILIZATION)) $(PNR_STEP) \
+	  $(if $(PNR_$*_UTILIZATION),CORE_UTILIZATION=$(PNR_$*_UTILIZATION)) \
+	  $(if $(PNR_$*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$(PNR_$*_HOLD_MARGIN)) $(PNR_STEP) \
 	  >> $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -20 $(BUILD)/pnr/$*/flow.log; exit 1; }
 ifeq ($(PNR_STEP),finish)
 	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
