@@ -136,24 +136,26 @@ Top level
 ---------
 
 ``make synth-top-boxed`` synthesizes ``bza_top`` at ``SYNTH_ROWS`` rows (2 by
-default) with the PV and score rows boxed, from the same row builds. The figures of
-both 2-row builds were measured on an earlier RTL and are not retaken. At 2 rows it
-has 1,920,008 cells and 292,741.9 um\ :sup:`2` outside the boxes, with 187 macros,
-and 3,663,326 cells and 486,963.2 um\ :sup:`2` with the four rows counted. The
-write-back unit (921,321 cells and 67 macros) and the append path (387,235 cells) are
-the largest units, and neither depends much on the row count. The worst path has
-+0.20 ns of slack and runs through the combiner's region buffer from the head of its
-request order, which the release RTL holds in registers (see Write-back unit). Paths
-into the boxes have at least +1.77 ns and paths out of them at least +2.30 ns.
+default) with the PV and score rows boxed, from the same row builds. It takes 86
+minutes at a peak of 8.1 GB. At 2 rows it has 2,128,482 cells and 328,925.4
+um\ :sup:`2` outside the boxes, with 227 macros, and 3,871,800 cells and 523,146.7
+um\ :sup:`2` with the four rows counted. The write-back unit (940,928 cells and 67
+macros) and the append path (552,167 cells) are the largest units, and neither
+depends much on the row count. The worst path has +0.71 ns of slack and runs in the
+append path from ``check_data`` of the read stage to ``max_group``, as in
+``make synth-append``. Paths into the boxes have at least +1.71 ns (from the
+write-back unit's ``lse_count`` into a PV row) and paths out of them at least +2.26
+ns (from a score row to the softmax's ``max_q``).
 
-``make synth-top SYNTH_ROWS=2`` synthesizes the same top flat, rows included. It
-takes 95 minutes at a peak of 7.7 GB and has 3,468,407 cells, 443,665.5 um\ :sup:`2`
-and 120 macros. Its worst path lies in the append path, from ``check_data`` of the
-read stage to ``max_group``, with +0.70 ns of slack, and no endpoint has negative
-slack. Its timing report needs more than 11 GB of address space and passes under a
-17 GB limit. The flow's synthesis step alone, as ``make netlist-synth`` runs it,
-takes more than 3 hours of Yosys at a peak of 7.7 GB for the flat 2-row top of a
-later RTL, so that top has no netlist.
+``make synth-top SYNTH_ROWS=2`` synthesizes the same top flat, rows included. Its
+figures are from an earlier RTL and are not retaken, because the flow's synthesis
+step alone, as ``make netlist-synth`` runs it, takes more than 3 hours of Yosys at a
+peak of 7.7 GB for the flat 2-row top of a later RTL, so that top has no netlist. On
+the earlier RTL the build took 95 minutes at a peak of 7.7 GB and had 3,468,407
+cells, 443,665.5 um\ :sup:`2` and 120 macros. Its worst path lay in the append path,
+from ``check_data`` of the read stage to ``max_group``, with +0.70 ns of slack. Its
+timing report needs more than 11 GB of address space and passes under a 17 GB
+limit.
 
 At 32 rows the boxed top does not fit the 9 GB memory limit of a build, and it has
 no netlist or timing report. Yosys holds the whole design as single-bit gates from

@@ -146,8 +146,8 @@ path with negative slack. Only setup is checked before placement.
 | walker `bza_walker` | 88,707 | 14,227 | 8 | +1.16 ns | `make synth-walk` |
 | append path `bza_append` | 556,246 | 71,909 | 16 | +0.70 ns | `make synth-append` |
 | write tracker `bza_tracker` | 84,588 | 9,445 | 0 | +1.39 ns | `make synth-tracker` |
-| top `bza_top`, 2 rows, rows boxed, on an earlier RTL, not retaken | 1,920,008 + 2 PV and 2 score rows = 3,663,326 | 486,963 | 187 | +0.20 ns | `make synth-top-boxed` |
-| top `bza_top`, 2 rows, flat, on an earlier RTL, not retaken | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
+| top `bza_top`, 2 rows, rows boxed | 2,128,482 + 2 PV and 2 score rows = 3,871,800 | 523,147 | 227 | +0.71 ns | `make synth-top-boxed` |
+| top `bza_top`, 2 rows, flat, on an earlier RTL, not retaken because the build takes over 3 hours | 3,468,407 | 443,666 | 120 | +0.70 ns | `make synth-top SYNTH_ROWS=2` |
 | every unit at 32 rows, without the top-level write arbiter (2,198 cells at 2 rows) | 31,416,208 | 3,599,014 | 235 | | sum of the unit rows above |
 
 The top has not been synthesized at 32 rows (see Known issues). The largest top
