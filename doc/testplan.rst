@@ -543,25 +543,14 @@ measures the progress of the combine's own reads.
 The first five tests of this section have not been run against a design with a
 planted fault, so what each of them catches is not known.
 
-Checks not seen to fail
------------------------
+Checks with limits
+------------------
 
-These checks have never fired, on a planted fault or in any run, so it is not
-shown that they catch what they check:
-
-* the ready list's assertions ``a_lists_alternate``, ``a_long_only_ready`` and the
-  per-list ``a_ends_ready`` (``bza_wb_ready_chk``), because no stimulus makes both
-  list heads eligible twice in a row;
-* the scoreboard's check against reads of a failed append's unanswered ranges.
-
-These rules are checked less closely than the specification states them:
-
-* The output bursts per combined row are stated in the specification and not
-  asserted.
-* The scoreboard times its general check of reads against pending append writes by
-  the address handshake, not by the rise of ``arvalid``.
-* Only ``hazard_marked_append_write_withdrawn`` withdraws an append write address,
-  and that the write was withdrawn at the arbiter is inferred from the port timing.
+Only ``hazard_marked_append_write_withdrawn`` withdraws an append write address, and
+that the write was withdrawn at the arbiter is inferred from the port timing. The
+scoreboard's check against reads of a failed append's unanswered ranges has fired
+only on a planted fault that the job table checker catches first (see Planted
+faults).
 
 Resets, first accesses and meeting requests
 -------------------------------------------

@@ -108,7 +108,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | accumulator lane, slow corner, before placement | +1.77 ns slack at 3.0 ns | 0 | `make timing-lane` |
 | softmax row, slow corner, before placement | +1.37 ns slack at 3.0 ns | 0 | `make timing-softmax` |
 | score row, slow corner, before placement | +1.38 ns slack at 3.0 ns | 0 | `make timing-score` |
-| mutants M01 to M36, 32 rows (M15 and M22 to M24 left the table because their lines are gone) | 29 killed (M11 by `unit-qload`, M18 by the hub checker's round-robin assertion), 3 proved equivalent by eqy (M13, M25, M27), none waived | at most 2 waived in the whole table | `make mutants` |
+| mutants M01 to M38, 34 rows (M15 and M22 to M24 left the table because their lines are gone) | 31 killed (M11 by `unit-qload`, M18 by the hub checker's round-robin assertion), 3 proved equivalent by eqy (M13, M25, M27), none waived | at most 2 waived in the whole table | `make mutants` |
 | line and branch coverage of `rtl/`, ROWS=8 and ROWS=32 builds | lines 99.9% (1387 of 1389), branches 99.3% (1641 of 1652), 34 of 34 cover points | 90%, every cover point | `make coverage` |
 
 The throughput runs use the memory model of the Interface specification (latency
@@ -315,15 +315,8 @@ The failing tests below are also listed, each with its reason, in
   younger than 1,024 cycles, and is not proved. The Murphi pipeline model holds one
   port with two regions (Microarchitecture, Burst slots and response regions, and
   Append ordering model, What the models leave out).
-- The ready list's assertions `a_lists_alternate`, `a_long_only_ready` and
-  `a_ends_ready` and the scoreboard's check against reads of a failed append's
-  unanswered ranges have never fired. The output bursts per combined row are not
-  asserted, and the scoreboard times its check of reads against pending append
-  writes by the address handshake, not by the rise of `arvalid` (Test plan, Checks
-  not seen to fail).
 - Only one test withdraws an append write address, and that the write was withdrawn
-  at the arbiter is inferred from the port timing (Test plan, Checks not seen to
-  fail).
+  at the arbiter is inferred from the port timing (Test plan, Checks with limits).
 - The bypass buffer (six slots of four tokens) is 48 kbit of flops, about 390,000
   cells, rather than a RAM macro, because the token merge looks it up
   combinationally (Append path, Bypass buffer).
