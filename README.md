@@ -168,16 +168,16 @@ buffers, one of the two append dividers, one of the 32 append quantizer lanes, o
 softmax lane of 32 (running sum, V-scale multiplier and exp2), one PV accumulator
 lane of the 128 in a row, the sign-count and dot-product trees of one score row, and
 the write tracker at 4 entries of 16. The table lists the builds that have been
-routed. Each has no unrouted net and no router DRC violation, and each but
-`walk-prefetch` has no negative slack. Every valid, ready, busy and interrupt output
+routed, and `fetch-reorder`, which stops in clock tree synthesis. Each routed build
+has no unrouted net, no router DRC violation and no negative slack. Every valid, ready, busy and interrupt output
 of a build must be known after reset, and those of the builds that drive the top's
 ports must also be low in reset (Synthesis, Netlist checks).
 
 | Build | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Reset from X | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | query loader `bza_qload`, 32 rows, on an earlier RTL, not retaken | 15,107 | 6,146 | 16 | +1.384 ns | +0.049 ns | +1.691 ns | +0.014 ns | not run | `make pnr-qload` |
-| reorder buffer `bza_reorder`, one of four ports, on an earlier RTL, not retaken | 3,942 | 4,809 | 16 | +1.496 ns | +0.037 ns | +1.689 ns | +0.013 ns | not run | `make pnr-fetch-reorder` |
-| walker translation `bza_walk_xlate`, on an earlier RTL, not retaken | 7,882 | 863 | 0 | +1.138 ns | +0.089 ns | +1.497 ns | +0.049 ns | not run | `make pnr-walk-xlate` |
+| reorder buffer `bza_reorder`, one of four ports, fails hold repair in clock tree synthesis | | | 16 | | | | -0.048 ns before routing | not run | `make pnr-fetch-reorder` |
+| walker translation `bza_walk_xlate` | 10,850 | 1,131 | 0 | +1.036 ns | +0.079 ns | +1.458 ns | +0.050 ns | pass, 2 outputs | `make pnr-walk-xlate` |
 | scheduler issue `bza_sched_issue` | 4,511 | 590 | 0 | +1.390 ns | +0.062 ns | +1.611 ns | +0.051 ns | pass, 6 outputs | `make pnr-sched-issue` |
 | softmax running-sum lane `bza_acc_lane`, one of 32 | 3,117 | 339 | 0 | +1.483 ns | +0.050 ns | +1.991 ns | +0.052 ns | no control output | `make pnr-softmax-sum` |
 | append divider `bza_append_div`, one of two | 1,716 | 201 | 0 | +1.759 ns | +0.069 ns | +2.125 ns | +0.048 ns | not run | `make pnr-append-div` |
@@ -199,7 +199,7 @@ ports must also be low in reset (Synthesis, Netlist checks).
 | write tracker `bza_tracker`, 4 entries of 16 | 21,814 | 2,396 | 0 | +1.205 ns | +0.066 ns | +1.535 ns | +0.051 ns | pass, 9 outputs | `make pnr-tracker` |
 | write-back write queue `bza_wb_wrq`, scratch or output queue | 26,027 | 3,600 | 0 | +1.408 ns | +0.067 ns | +1.928 ns | +0.050 ns | pass, 2 outputs | `make pnr-wb-wrq` |
 | KV burst issue `bza_kv_issue` | 30,554 | 4,245 | 0 | +0.738 ns | +0.074 ns | +1.341 ns | +0.047 ns | fails, does not run (below) | `make pnr-fetch-issue` |
-| walker table cache `bza_walk_prefetch`, fails BC hold | 19,599 | 4,873 | 8 | +0.411 ns | +0.040 ns | +1.135 ns | -0.003 ns | pass, 2 outputs | `make pnr-walk-prefetch` |
+| walker table cache `bza_walk_prefetch`, hold repaired with a 10 ps margin | 19,870 | 4,893 | 8 | +0.407 ns | +0.051 ns | +1.133 ns | +0.013 ns | pass, 2 outputs | `make pnr-walk-prefetch` |
 
 ## Source tree
 
