@@ -76,7 +76,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list, both builds | 147 of 148 lines pass, `append_overlap_five_jobs` fails as a known issue | all pass | `make test` |
+| top-level tests, CI list, both builds | 166 of 167 lines pass, `append_overlap_five_jobs` fails as a known issue | all pass | `make test` |
 | unit testbenches | 11 of 11 pass. The throughput scenarios of `tb_fetch` read 0.952, 0.888 and 0.947 tokens per cycle after their first 256 tokens | all pass, with floors of 0.95, 0.85 and 0.90 | `make unit` |
 | soak, `dv/tests/cases/soak.list` (80 lines, 40 seeds on each build) | 80 of 80 pass | all 80 pass | `make soak` |
 | formal proofs: write tracker (16 entries, 7 read checks), reorder buffer (8 slots), safety and progress under a bound on the environment | all four proved by k-induction, progress covers reached | proved | `make formal` |
@@ -256,7 +256,7 @@ Test plan, Continuous integration describes how the jobs are scheduled.
 
 | `.ci/run` on a fresh clone, empty `HOME` | Wall time | Limit |
 |---|---|---|
-| 8 cores | 28 min 37 s | 30 min |
+| 8 cores, with layout runs on the same machine | 29 min 53 s | 30 min |
 | two cores (`taskset -c 0,1`, `JOBS=2`), release RTL, CI list without the 19 tests of the reset, meeting-request and review groups | 48 min 32 s | 90 min |
 
 ## Known issues
