@@ -719,16 +719,16 @@ Results
      - BC hold
      - Router DRC
      - Unrouted nets
-   * - ``make pnr-fetch-reorder``, on an earlier RTL
-     - 3,942
-     - 4808.7
+   * - ``make pnr-fetch-reorder``, stops in clock tree synthesis
+     - not routed
+     - not routed
      - 16
-     - +1.496 (0.000)
-     - +0.037 (0.000)
-     - +1.689 (0.000)
-     - +0.013 (0.000)
-     - 0
-     - 0
+     - not timed
+     - not timed
+     - not timed
+     - -0.048 before routing
+     - not routed
+     - not routed
    * - ``make pnr-front-irq``
      - 820
      - 91.3
@@ -759,24 +759,24 @@ Results
      - +0.052 (0.000)
      - 0
      - 0
-   * - ``make pnr-sched-issue``, on an earlier RTL
-     - 4,532
-     - 593.9
+   * - ``make pnr-sched-issue``
+     - 4,511
+     - 589.9
      - 0
-     - +1.380 (0.000)
-     - +0.073 (0.000)
-     - +1.615 (0.000)
+     - +1.390 (0.000)
+     - +0.062 (0.000)
+     - +1.611 (0.000)
      - +0.051 (0.000)
      - 0
      - 0
-   * - ``make pnr-walk-xlate``, on an earlier RTL
-     - 7,882
-     - 862.9
+   * - ``make pnr-walk-xlate``
+     - 10,850
+     - 1130.6
      - 0
-     - +1.138 (0.000)
-     - +0.089 (0.000)
-     - +1.497 (0.000)
-     - +0.049 (0.000)
+     - +1.036 (0.000)
+     - +0.079 (0.000)
+     - +1.458 (0.000)
+     - +0.050 (0.000)
      - 0
      - 0
    * - ``make pnr-qload``, on an earlier RTL
@@ -799,14 +799,14 @@ Results
      - +0.050 (0.000)
      - 0
      - 0
-   * - ``make pnr-fetch-rdport``, on an earlier RTL
-     - 3,246
-     - 448.4
+   * - ``make pnr-fetch-rdport``
+     - 3,224
+     - 445.6
      - 0
-     - +1.475 (0.000)
-     - +0.066 (0.000)
-     - +1.638 (0.000)
-     - +0.051 (0.000)
+     - +1.543 (0.000)
+     - +0.065 (0.000)
+     - +1.679 (0.000)
+     - +0.048 (0.000)
      - 0
      - 0
    * - ``make pnr-front-stats``
@@ -879,7 +879,7 @@ Results
      - +0.039 (0.000)
      - 0
      - 0
-   * - ``make pnr-append-write``
+   * - ``make pnr-append-write``, on an earlier RTL
      - 10,414
      - 1043.4
      - 0
@@ -899,7 +899,7 @@ Results
      - +0.052 (0.000)
      - 0
      - 0
-   * - ``make pnr-append-read``
+   * - ``make pnr-append-read``, on an earlier RTL
      - 18,638
      - 2099.9
      - 0
@@ -960,32 +960,42 @@ Results
      - 0
      - 0
    * - ``make pnr-walk-prefetch``
-     - 19,599
-     - 4873.3
+     - 19,870
+     - 4893.0
      - 8
-     - +0.411 (0.000)
-     - +0.040 (0.000)
-     - +1.135 (0.000)
-     - -0.003 (-0.003)
+     - +0.407 (0.000)
+     - +0.051 (0.000)
+     - +1.133 (0.000)
+     - +0.013 (0.000)
      - 0
      - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
-build in the table passed except ``pnr-walk-prefetch``, which misses hold at the BC
-corner by 3 ps. Its path runs from the input ``ram_rd_en`` (50 ps after the
-reference flop's clock) to the read enable of a fakeregfile tile, whose clock
-arrives 48 ps later than the reference after detailed routing, because the flow
-repairs hold with no margin on the global-route parasitics. A margin of 20 ps
-doubled the hold buffers and made global routing fail on congestion, so the fix is
-a register on the enable in ``bza_walk_prefetch``. Five builds were routed on an earlier RTL of their unit
-and not retaken: ``pnr-qload``, ``pnr-fetch-reorder``, ``pnr-fetch-rdport``,
-``pnr-walk-xlate`` and ``pnr-sched-issue``.
+routed build in the table passes. Three builds were routed on an earlier RTL of
+their unit and not retaken: ``pnr-qload``, and ``pnr-append-write`` and ``pnr-append-read``
+from before the append path had six bypass slots.
+
+``pnr-walk-prefetch`` repairs hold with a margin of 10 ps
+(``PNR_walk-prefetch_HOLD_MARGIN``). Its input ``ram_rd_en`` drives the read enable
+of a fakeregfile tile with no register between, and the tile's clock arrives about
+48 ps after the reference flop's clock once the tree is built. The flow repairs hold
+on global-route parasitics, and without a margin detailed routing leaves that path
+3 ps short at the BC corner. With the margin the build inserts 911 hold buffers,
+detailed routing takes most of its 86 minutes and peaks at 8.2 GB, and the BC hold
+slack is +0.013 ns. A margin of 20 ps makes global routing fail on congestion.
+
+``pnr-fetch-reorder`` stops in clock tree synthesis. The write data of its tiles
+(``wdata_in``) comes straight from input ports, and after the tree is built those
+pins miss hold by up to 48 ps at the BC corner. Hold repair reaches the resizer's
+buffer limit after 990 buffers and stops the flow. The same build passed on an RTL
+of the reorder buffer from before a slot waited for its old rows, with +0.013 ns of
+BC hold. A register between the read data and the tile write data, which the
+release RTL does not have, would remove the path.
 
 Detailed routing takes most of the run time of a build, from 3 minutes for
-``pnr-front-irq`` to 79 of the 106 minutes of ``pnr-append-read`` and about 90
-minutes for the whole query loader. The largest peak memory of a step is 5.5 GB, in
-the detailed routing of ``pnr-append-write`` and of ``pnr-append-read``.
+``pnr-front-irq`` to 79 of the 106 minutes of ``pnr-append-read``. The largest peak
+memory of a step is 8.2 GB, in the detailed routing of ``pnr-walk-prefetch``.
 
 The worst setup path of ``pnr-append-read`` at the slow corner (+0.161 ns) has no
 register on it. It enters at ``table_slot``, selects that job's block-table pointer,
@@ -993,15 +1003,34 @@ adds the offset of the entry and leaves at ``source_rd.req_addr``, so both port
 delays of 0.6 ns fall on it. The worst path between registers, from ``check_data``
 to ``max_group``, has +0.167 ns.
 
-``pnr-append-rsv`` has no result, because its detailed routing did not finish
-within a session: 3,896 violations were still open after 88 minutes, 90% of the way
-through the first pass, with the router at 6.8 GB.
+Builds without a result
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Of the 34 builds in ``PNR_BUILDS``, the 25 in the table were run to the end.
-``pnr-walk-out`` and ``pnr-fetch-merge`` were in global and detailed routing when
-the runs were stopped. ``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-sched-queue``
-and ``pnr-wb-wr`` have not been run, because at about 0.3 GB per 1,000 cells in
-detailed routing each needs about 11 GB, more than a build may take beside other
-work on this machine. ``pnr-wb-comb-read`` and ``pnr-wb-ready`` have not been run
-on the present RTL of the combiner. ``make pnr`` has therefore not been run as a
-whole, and the score dot-product tree has no routed build.
+Of the 34 builds in ``PNR_BUILDS``, the 24 routed builds in the table pass, and
+``make pnr`` has not been run as a whole. The others have no result:
+
+.. list-table:: Layout builds without a result
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Build
+     - Limit
+   * - ``pnr-fetch-reorder``
+     - stops in clock tree synthesis (above)
+   * - ``pnr-append-rsv``
+     - detailed routing had 3,896 violations open after 88 minutes, 90% through its
+       first pass, at 6.8 GB
+   * - ``pnr-walk-out``
+     - detailed routing at 11.9 GB halfway through its first pass
+   * - ``pnr-fetch-merge``
+     - stopped in global routing at the time limit of its run
+   * - ``pnr-softmax-exp2``, ``pnr-score-tree``, ``pnr-sched-queue``, ``pnr-wb-wr``
+     - not run, because at about 0.3 GB per 1,000 cells detailed routing needs
+       about 11 GB each, more than a build may take beside other work on this
+       machine
+   * - ``pnr-wb-comb-read``
+     - not run
+   * - ``pnr-wb-ready``
+     - not run to the end
+
+So the score dot-product tree has no routed build, and neither has the combiner.

@@ -191,9 +191,9 @@ ports must also be low in reset (Synthesis, Netlist checks).
 | score sign count `bza_csa_tree`, 128 terms of 8 bits | 7,411 | 797 | 0 | +0.693 ns | +0.215 ns | +1.295 ns | +0.157 ns | no control output | `make pnr-score-count` |
 | descriptor fetch `bza_desc_fetch` | 8,726 | 1,218 | 0 | +1.007 ns | +0.055 ns | +1.460 ns | +0.046 ns | pass, 7 outputs | `make pnr-front-desc` |
 | softmax scale multiplier `bza_mul_add`, 32 x 24 bits, one lane of 32 | 7,796 | 874 | 0 | +1.249 ns | +0.033 ns | +1.869 ns | +0.039 ns | no control output | `make pnr-softmax-scale` |
-| append writer `bza_append_write` | 10,414 | 1,043 | 0 | +0.722 ns | +0.093 ns | +1.290 ns | +0.053 ns | pass, 7 outputs | `make pnr-append-write` |
+| append writer `bza_append_write`, on an earlier RTL, not retaken | 10,414 | 1,043 | 0 | +0.722 ns | +0.093 ns | +1.290 ns | +0.053 ns | pass, 7 outputs | `make pnr-append-write` |
 | scheduler grant queue `bza_sched_grant` | 15,466 | 2,181 | 0 | +1.339 ns | +0.068 ns | +1.672 ns | +0.052 ns | pass, 5 outputs | `make pnr-sched-grant` |
-| append source read `bza_append_read` | 18,638 | 2,100 | 0 | +0.161 ns | +0.074 ns | +1.057 ns | +0.046 ns | pass, 7 outputs | `make pnr-append-read` |
+| append source read `bza_append_read`, on an earlier RTL, not retaken | 18,638 | 2,100 | 0 | +0.161 ns | +0.074 ns | +1.057 ns | +0.046 ns | pass, 7 outputs | `make pnr-append-read` |
 | write-back serializer `bza_wb_ser` | 6,036 | 518 | 0 | +0.845 ns | +0.084 ns | +1.365 ns | +0.061 ns | pass, 1 output | `make pnr-wb-ser` |
 | scheduler job tracker `bza_sched_track` | 15,189 | 1,739 | 0 | +1.361 ns | +0.102 ns | +1.744 ns | +0.048 ns | pass, 1 output | `make pnr-sched-track` |
 | write tracker `bza_tracker`, 4 entries of 16 | 21,814 | 2,396 | 0 | +1.205 ns | +0.066 ns | +1.535 ns | +0.051 ns | pass, 9 outputs | `make pnr-tracker` |
