@@ -463,6 +463,9 @@ PNR_fetch-merge_UTILIZATION := 30
 # register between. The flow repairs hold on global-route parasitics, so this build
 # repairs with a 10 ps margin (the platform counts in ps) for what detailed routing changes.
 PNR_walk-prefetch_HOLD_MARGIN := 10
+# with a pin on every track, the clock pin of the query loader sits next to two pins of
+# part on M5 and the router leaves two spacing violations there
+PNR_qload_PIN_TRACKS := 2
 
 PNR_qload_TOP := bza_qload
 PNR_sched-queue_TOP := bza_sched_queue
@@ -533,7 +536,9 @@ pnr-%:
 	  SYNTH_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" \
 	  SYNTH_BOX_MODULES= SYNTH_BOX_LIBS= SYNTH_BOX_LEFS= \
 	  $(if $(PNR_$*_UTILIZATION),CORE_UTILIZATION=$(PNR_$*_UTILIZATION)) \
-	  $(if $(PNR_$*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$(PNR_$*_HOLD_MARGIN)) $(PNR_STEP) \
+	  $(if $(PNR_$*_HOLD_MARGIN),HOLD_SLACK_MARGIN=$(PNR_$*_HOLD_MARGIN)) \
+	  $(if $(PNR_$*_PIN_TRACKS),PLACE_PINS_ARGS="-min_distance $(PNR_$*_PIN_TRACKS) -min_distance_in_tracks") \
+	  $(PNR_STEP) \
 	  >> $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -20 $(BUILD)/pnr/$*/flow.log; exit 1; }
 ifeq ($(PNR_STEP),finish)
 	@LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
