@@ -412,7 +412,9 @@ PNR_front-irq_XRESET_CONTROLS := doorbell_error
 # hold is the write tracker's answer to a read or write check
 PNR_tracker_XRESET_CONTROLS := hold
 PNR_append-write_XRESET_CONTROLS := hold
-PNR_fetch-issue_XRESET_CONTROLS := hold
+# the burst issue also takes the front's job kills, the reorder buffers' can_alloc and
+# the merge stage's pops and partition ends
+PNR_fetch-issue_XRESET_CONTROLS := hold job_kill can_alloc blk_pop part_end
 PNR_append-div_XRESET_CONTROLS := start done
 # full is the grant queue's answer to the issue stage
 PNR_sched-grant_XRESET_CONTROLS := full

@@ -52,10 +52,6 @@ def escaped(name):
     return name if re.fullmatch(r"\w+", name) else f"\\{name} "
 
 
-def flat(name):
-    return re.sub(r"\W+", "_", name).strip("_")
-
-
 def wrap(args):
     ports = read_ports(args.netlist, args.netlist_top)
     out = [rtl_header(args.rtl, args.module)]
@@ -80,15 +76,17 @@ def xreset(args):
     if not controls:
         sys.exit("netlist: no control output found")
 
+    # the bench keeps the netlist's port names, escaped, because a flattened interface
+    # member (err.valid) and a plain port (err_valid) would meet if the dot became "_"
     out = ["`timescale 1ns / 10ps\n\nmodule xreset_tb;\n\n", "  reg clk = 1'b0;\n  reg rst_n = 1'b0;\n"]
     for width, name in inputs:
-        out.append(f"  reg {width + ' ' if width else ''}{flat(name)};\n")
+        out.append(f"  reg {width + ' ' if width else ''}{escaped(name)};\n")
     for width, name in outputs:
-        out.append(f"  wire {width + ' ' if width else ''}{flat(name)};\n")
+        out.append(f"  wire {width + ' ' if width else ''}{escaped(name)};\n")
     out.append("  integer cycle;\n  integer errors;\n\n")
 
     connections = ["      .clk(clk)", "      .rst_n(rst_n)"]
-    connections += [f"      .{escaped(n)}({flat(n)})" for _, n in inputs + outputs]
+    connections += [f"      .{escaped(n)}({escaped(n)})" for _, n in inputs + outputs]
     out.append(f"  {args.netlist_top} dut (\n" + ",\n".join(connections) + "\n  );\n\n")
     out.append("  always #1.5 clk = ~clk;\n\n")
 
@@ -96,12 +94,12 @@ def xreset(args):
     out.append("  task idle_inputs;\n    begin\n")
     for _, name in inputs:
         value = "'0" if control_re.search(name) else "'x"
-        out.append(f"      {flat(name)} = {value};\n")
+        out.append(f"      {escaped(name)} = {value};\n")
     out.append("    end\n  endtask\n\n")
 
     out.append("  task check(input integer in_reset);\n    begin\n")
     for name in controls:
-        signal = flat(name)
+        signal = escaped(name)
         out.append(f"      if (^{signal} === 1'bx) begin\n")
         out.append(f'        $display("X %0d %s %b", cycle, "{name}", {signal});\n')
         out.append("        errors = errors + 1;\n")
