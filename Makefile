@@ -323,6 +323,7 @@ NETLIST_RTL = $(filter-out $(foreach unit,$(NETLIST_UNITS),%/$(SYNTH_$(unit)_TOP
 NETLIST_CHK = $(filter-out $(foreach unit,$(NETLIST_UNITS),%/$(SYNTH_$(unit)_TOP)_chk.sv), \
   $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza_chk.f))
 NETLIST_VFLAGS := --timescale 1ns/1ps -Wno-SPECIFYIGN -Wno-PINMISSING -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
+NETLIST_SVA = $(filter-out dv/sva/bza_cover.sv dv/sva/bza_cover_bind.sv dv/sva/bza_fetch_account.sv,$(TB_SVA))
 
 .PHONY: netlist-synth netlist-test netlist-xreset
 
@@ -353,12 +354,13 @@ netlist-synth-%:
 	@awk '/^ +[0-9]+ cells$$/ { cells = $$1 } END { print "netlist: " cells " cells" }' $(BUILD)/netlist/$*/flatten.log
 
 # the harness at 8 rows with the netlists in place of their units. Their own bound
-# checkers look at internal signals and are left out. The port checkers stay.
+# checkers look at internal signals and are left out, and so are the cover points and
+# the fetch monitors, which look into the front and the query loader. The port checkers stay.
 $(NETLIST_TB): $(TB_DEPS) $(foreach unit,$(NETLIST_UNITS),$(call netlist_flat,$(unit)) $(call netlist_wrap,$(unit)))
 	@mkdir -p $(@D)
 	@echo "verilator bza_top ROWS=$(NETLIST_ROWS) with the netlists of $(NETLIST_UNITS)"
 	@$(VERILATOR) $(TB_VFLAGS) $(NETLIST_VFLAGS) -GROWS=$(NETLIST_ROWS) -CFLAGS -DBZA_ROWS=$(NETLIST_ROWS) \
-	  -Mdir $(@D) -o Vbza_top $(NETLIST_RTL) $(NETLIST_CHK) $(TB_SVA) \
+	  -Mdir $(@D) -o Vbza_top $(NETLIST_RTL) $(NETLIST_CHK) $(NETLIST_SVA) \
 	  $(foreach unit,$(NETLIST_UNITS),$(call netlist_wrap,$(unit)) $(call netlist_flat,$(unit))) \
 	  $(NETLIST_MODELS) $(NETLIST_CELLS) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) $(TB_MODEL_FLAGS) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
