@@ -323,7 +323,9 @@ NETLIST_RTL = $(filter-out $(foreach unit,$(NETLIST_UNITS),%/$(SYNTH_$(unit)_TOP
 NETLIST_CHK = $(filter-out $(foreach unit,$(NETLIST_UNITS),%/$(SYNTH_$(unit)_TOP)_chk.sv), \
   $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza_chk.f))
 NETLIST_VFLAGS := --timescale 1ns/1ps -Wno-SPECIFYIGN -Wno-PINMISSING -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
-NETLIST_SVA = $(filter-out dv/sva/bza_cover.sv dv/sva/bza_cover_bind.sv dv/sva/bza_fetch_account.sv,$(TB_SVA))
+NETLIST_MONITORS := $(BUILD)/netlist/tb/bza_fetch_account.sv
+NETLIST_SVA = $(filter-out dv/sva/bza_cover.sv dv/sva/bza_cover_bind.sv dv/sva/bza_fetch_account.sv,$(TB_SVA)) \
+  $(NETLIST_MONITORS)
 
 .PHONY: netlist-synth netlist-test netlist-xreset
 
@@ -354,9 +356,10 @@ netlist-synth-%:
 	@awk '/^ +[0-9]+ cells$$/ { cells = $$1 } END { print "netlist: " cells " cells" }' $(BUILD)/netlist/$*/flatten.log
 
 # the harness at 8 rows with the netlists in place of their units. Their own bound
-# checkers look at internal signals and are left out, and so are the cover points and
-# the fetch monitors, which look into the front and the query loader. The port checkers stay.
-$(NETLIST_TB): $(TB_DEPS) $(foreach unit,$(NETLIST_UNITS),$(call netlist_flat,$(unit)) $(call netlist_wrap,$(unit)))
+# checkers look at internal signals and are left out, and so are the cover points, which
+# look into the front. The port checkers stay.
+$(NETLIST_TB): $(TB_DEPS) $(NETLIST_MONITORS) \
+  $(foreach unit,$(NETLIST_UNITS),$(call netlist_flat,$(unit)) $(call netlist_wrap,$(unit)))
 	@mkdir -p $(@D)
 	@echo "verilator bza_top ROWS=$(NETLIST_ROWS) with the netlists of $(NETLIST_UNITS)"
 	@$(VERILATOR) $(TB_VFLAGS) $(NETLIST_VFLAGS) -GROWS=$(NETLIST_ROWS) -CFLAGS -DBZA_ROWS=$(NETLIST_ROWS) \
@@ -366,6 +369,12 @@ $(NETLIST_TB): $(TB_DEPS) $(foreach unit,$(NETLIST_UNITS),$(call netlist_flat,$(
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 	@$(MAKE) --no-print-directory -C $(@D) -f Vbza_top.mk $(TB_OPT) -j$(JOBS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
+
+# The query monitor looks into the query loader, so its bind is cut from a copy of the
+# monitors. The walker and append monitors stay, because tests wait on their reports.
+$(NETLIST_MONITORS): dv/sva/bza_fetch_account.sv
+	@mkdir -p $(@D)
+	@awk '/^bind bza_top bza_query_account/ { skip = 1 } !skip { print } skip && /^\);/ { skip = 0 }' $< > $@
 
 netlist-test: $(addprefix netlist-synth-,$(NETLIST_UNITS))
 	@$(MAKE) --no-print-directory $(NETLIST_TB)
