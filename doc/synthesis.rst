@@ -237,15 +237,17 @@ record), in the harness of ``dv/tb`` built at 8 rows. The units named in
 ``bza_qload`` at 8 rows) are replaced by their netlists, and the rest of the top is
 RTL. A wrapper takes the header of the RTL module and connects the interface members
 to the flattened ports of the netlist. The bound checkers of a replaced unit look
-at its internal signals and are left out, while the port checkers of ``dv/sva``
-stay. The scoreboard checks the job's record and output bytes as in every other
-test.
+at its internal signals and are left out. So are the cover points of ``dv/sva``,
+which look into the front, and the query monitor, which looks into the query loader
+and is cut from a copy of ``bza_fetch_account.sv``. The port checkers and the other
+monitors stay. The scoreboard checks the job's record and output bytes as in every
+other test.
 
 The harness runs no test below 8 rows, because a decode job has 8 query rows, so
 the flat top at ``SYNTH_ROWS=2`` cannot run a job. A flat top at 8 rows would have
 about 8.7 million cells (six more PV and score rows at 871,659 cells each on the
-3.47 million of the 2-row top). Verilator takes 20 minutes and 2.7 GB for the front
-and query loader netlists (109,216 cells) and the C++ compile another 33 minutes on
+3.47 million of the 2-row top). Verilator takes 7 minutes and 2.8 GB for the front
+and query loader netlists (109,218 cells) and the C++ compile another 16 minutes on
 two cores, so the flat top at 8 rows is out of reach on this machine.
 
 ``make netlist-xreset`` simulates the flat top at ``SYNTH_ROWS`` rows
@@ -256,11 +258,12 @@ in reset on, every ``valid`` and ``ready`` output of the AXI ports and the AXI4-
 slave and ``irq`` must be low, and after reset they must be known. Before Icarus
 reads it, the netlist is cut to the fan-in cone of these outputs, which leaves
 their values unchanged. The whole netlist would not fit, because Icarus takes 46 MB
-for the 10,076 cells of the query loader, which scales to about 16 GB for the 2-row
-top. Timing checks are compiled out, because every delay of the cell models is zero. ``make netlist-xreset-<build>`` runs the
-same check on the netlist of a unit build, where its outputs need only be known.
+for the 10,078 cells of the query loader, which scales to about 16 GB for the 2-row
+top. Timing checks are compiled out, because every delay of the cell models is zero.
+``make netlist-xreset-<build>`` runs the same check on the netlist of a unit build,
+where its outputs need only be known.
 
-.. list-table:: Netlist checks, measured on an earlier RTL and not retaken
+.. list-table:: Netlist checks
    :header-rows: 1
    :widths: 26 26 18 30
 
@@ -269,7 +272,7 @@ same check on the netlist of a unit build, where its outputs need only be known.
      - Result
      - Target
    * - ``decode_one_token`` in the harness at 8 rows
-     - front (99,140 cells) and query loader at 8 rows (10,076 cells, 8 macros)
+     - front (99,140 cells) and query loader at 8 rows (10,078 cells, 8 macros)
      - pass
      - ``make netlist-test``
    * - reset from X
@@ -277,11 +280,11 @@ same check on the netlist of a unit build, where its outputs need only be known.
      - pass, 18 outputs
      - ``make netlist-xreset-front``
    * - reset from X
-     - query loader at 8 rows, 1,790 cells in the cone
+     - query loader at 8 rows, 1,803 cells in the cone
      - pass, 6 outputs
      - ``make netlist-xreset-netlist-qload``
    * - reset from X
-     - write arbiter ``bza_wr_arb``, 382 cells in the cone
+     - write arbiter ``bza_wr_arb`` (2,195 cells), 382 cells in the cone
      - pass, 12 outputs
      - ``make netlist-xreset-netlist-wrarb``
    * - reset from X
@@ -289,14 +292,20 @@ same check on the netlist of a unit build, where its outputs need only be known.
      - not run, the flat top's synthesis does not finish here (see Top level)
      - ``make netlist-xreset``
 
-The same harness build also passes the 79 tests of ``dv/tests/cases/ci.list`` that
-fit 8 rows, run from ``build/netlist/tb`` with ``+list`` (not a make target). A
-copy of the query loader netlist with bit 0 of the query data inverted fails
-``decode_one_token``, with 16 output bytes different from the model, so the netlist
-is in the loop. The unit
-checks cover the AXI4-Lite handshakes and ``irq`` (front) and the write port
-(arbiter). The read ports, whose handshakes come from the fetch unit, are checked on
-the routed read port below.
+The same harness build also runs the 122 lines of ``dv/tests/cases/ci.list`` whose
+tests fit 8 rows (116 tests), given to it with ``+list`` and with ``+rows8`` naming
+the same binary (not a make target). 121 pass, and ``append_overlap_five_jobs``
+fails as its entry in ``known_issues.list`` states.
+
+A copy of the query loader netlist with bit 0 of the query data (``query.wr_data``)
+inverted by an added inverter cell fails ``decode_one_token``, with 16 output bytes
+and 8 log-sum-exp values different from the model, so the netlist is in the loop.
+The copy is built beside the front netlist under another ``BUILD`` folder, with
+``make BUILD=<folder> <folder>/netlist/tb/Vbza_top``.
+
+The unit checks cover the AXI4-Lite handshakes and ``irq`` (front) and the write
+port (arbiter). The read ports, whose handshakes come from the fetch unit, are
+checked on the routed read port below.
 
 Routed netlists
 ~~~~~~~~~~~~~~~
@@ -318,13 +327,15 @@ is checked on ``pnr-tracker`` and held low on ``pnr-append-write`` and
 ``pnr-append-div``, and the grant queue's ``full``, which holds back the issue
 stage, to ``pnr-sched-grant``. The issue strobes ``issue_fire`` and ``issue_first`` are
 added to ``pnr-sched-track`` (``fire`` and ``fire_first`` to ``pnr-sched-issue``), and
-the write queue's pops and ``space`` to ``pnr-wb-wrq``. The check of
-``pnr-fetch-issue`` fails before it simulates, because its generated testbench
-declares ``err_valid`` twice (the input and the member of ``err``). The read port, the register file and the interrupt unit drive
-ports of the top, so their checked outputs must also be low from the first edge in
-reset (``PNR_XRESET_LOW``). ``make pnr-xreset`` runs every build of ``PNR_BUILDS``
-except the datapath builds, which have no such port, and fails on a build without a
-routed netlist.
+the write queue's pops and ``space`` to ``pnr-wb-wrq``. The burst issue takes the job
+kills, ``can_alloc`` of the reorder buffers and the merge stage's ``blk_pop`` and
+``part_end``, which are added to ``pnr-fetch-issue``. The read port, the register
+file and the interrupt unit drive ports of the top, so their checked outputs must
+also be low from the first edge in reset (``PNR_XRESET_LOW``). The testbench uses
+the port names of the netlist, escaped, because a flattened interface member (such
+as ``err.valid``) and a plain port (``err_valid``) are different ports. ``make
+pnr-xreset`` runs every build of ``PNR_BUILDS`` except the datapath builds, which
+have no such port, and fails on a build without a routed netlist.
 
 .. list-table:: Reset check on routed netlists
    :header-rows: 1
@@ -401,10 +412,18 @@ routed netlist.
      - pass
      - ``make pnr-xreset-walk-prefetch``
    * - KV burst issue ``bza_kv_issue``
-     - none
-     - none
-     - fails, the testbench does not compile
+     - 2,695
+     - 7
+     - fails, ``blocks.ready`` is X
      - ``make pnr-xreset-fetch-issue``
+
+The burst issue's ``blocks.ready`` is X in every cycle, in reset and after it, while
+its other six outputs are known. A block that is faulted, bypassed, killed or
+poisoned is taken without waiting for reorder slots or the write tracker, so the
+ready is computed from the offered block even while ``blocks.valid`` is low, and the
+testbench drives that block as X. No block is taken while ``blocks.valid`` is low,
+and with the offered block held at zero every output is known. The check still
+counts as failed.
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
