@@ -378,7 +378,8 @@ $(NETLIST_MONITORS): dv/sva/bza_fetch_account.sv
 
 netlist-test: $(addprefix netlist-synth-,$(NETLIST_UNITS))
 	@$(MAKE) --no-print-directory $(NETLIST_TB)
-	@$(NETLIST_TB) +test=$(NETLIST_TEST) +verilator+rand+reset+2 > $(BUILD)/netlist/tb/$(NETLIST_TEST).log 2>&1; \
+	@$(NETLIST_TB) +test=$(NETLIST_TEST) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD)/netlist/tb/coverage.dat > $(BUILD)/netlist/tb/$(NETLIST_TEST).log 2>&1; \
 	  status=$$?; tail -5 $(BUILD)/netlist/tb/$(NETLIST_TEST).log; \
 	  grep -q "RESULT PASS" $(BUILD)/netlist/tb/$(NETLIST_TEST).log && exit $$status || exit 1
 
