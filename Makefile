@@ -323,6 +323,9 @@ NETLIST_RTL = $(filter-out $(foreach unit,$(NETLIST_UNITS),%/$(SYNTH_$(unit)_TOP
 NETLIST_CHK = $(filter-out $(foreach unit,$(NETLIST_UNITS),%/$(SYNTH_$(unit)_TOP)_chk.sv), \
   $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/bza_chk.f))
 NETLIST_VFLAGS := --timescale 1ns/1ps -Wno-SPECIFYIGN -Wno-PINMISSING -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
+NETLIST_MONITORS := $(BUILD)/netlist/tb/bza_fetch_account.sv
+NETLIST_SVA = $(filter-out dv/sva/bza_cover.sv dv/sva/bza_cover_bind.sv dv/sva/bza_fetch_account.sv,$(TB_SVA)) \
+  $(NETLIST_MONITORS)
 
 .PHONY: netlist-synth netlist-test netlist-xreset
 
@@ -353,21 +356,30 @@ netlist-synth-%:
 	@awk '/^ +[0-9]+ cells$$/ { cells = $$1 } END { print "netlist: " cells " cells" }' $(BUILD)/netlist/$*/flatten.log
 
 # the harness at 8 rows with the netlists in place of their units. Their own bound
-# checkers look at internal signals and are left out. The port checkers stay.
-$(NETLIST_TB): $(TB_DEPS) $(foreach unit,$(NETLIST_UNITS),$(call netlist_flat,$(unit)) $(call netlist_wrap,$(unit)))
+# checkers look at internal signals and are left out, and so are the cover points, which
+# look into the front. The port checkers stay.
+$(NETLIST_TB): $(TB_DEPS) $(NETLIST_MONITORS) \
+  $(foreach unit,$(NETLIST_UNITS),$(call netlist_flat,$(unit)) $(call netlist_wrap,$(unit)))
 	@mkdir -p $(@D)
 	@echo "verilator bza_top ROWS=$(NETLIST_ROWS) with the netlists of $(NETLIST_UNITS)"
 	@$(VERILATOR) $(TB_VFLAGS) $(NETLIST_VFLAGS) -GROWS=$(NETLIST_ROWS) -CFLAGS -DBZA_ROWS=$(NETLIST_ROWS) \
-	  -Mdir $(@D) -o Vbza_top $(NETLIST_RTL) $(NETLIST_CHK) $(TB_SVA) \
+	  -Mdir $(@D) -o Vbza_top $(NETLIST_RTL) $(NETLIST_CHK) $(NETLIST_SVA) \
 	  $(foreach unit,$(NETLIST_UNITS),$(call netlist_wrap,$(unit)) $(call netlist_flat,$(unit))) \
 	  $(NETLIST_MODELS) $(NETLIST_CELLS) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) $(TB_MODEL_FLAGS) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 	@$(MAKE) --no-print-directory -C $(@D) -f Vbza_top.mk $(TB_OPT) -j$(JOBS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
+# The query monitor looks into the query loader, so its bind is cut from a copy of the
+# monitors. The walker and append monitors stay, because tests wait on their reports.
+$(NETLIST_MONITORS): dv/sva/bza_fetch_account.sv
+	@mkdir -p $(@D)
+	@awk '/^bind bza_top bza_query_account/ { skip = 1 } !skip { print } skip && /^\);/ { skip = 0 }' $< > $@
+
 netlist-test: $(addprefix netlist-synth-,$(NETLIST_UNITS))
 	@$(MAKE) --no-print-directory $(NETLIST_TB)
-	@$(NETLIST_TB) +test=$(NETLIST_TEST) +verilator+rand+reset+2 > $(BUILD)/netlist/tb/$(NETLIST_TEST).log 2>&1; \
+	@$(NETLIST_TB) +test=$(NETLIST_TEST) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD)/netlist/tb/coverage.dat > $(BUILD)/netlist/tb/$(NETLIST_TEST).log 2>&1; \
 	  status=$$?; tail -5 $(BUILD)/netlist/tb/$(NETLIST_TEST).log; \
 	  grep -q "RESULT PASS" $(BUILD)/netlist/tb/$(NETLIST_TEST).log && exit $$status || exit 1
 
@@ -412,7 +424,9 @@ PNR_front-irq_XRESET_CONTROLS := doorbell_error
 # hold is the write tracker's answer to a read or write check
 PNR_tracker_XRESET_CONTROLS := hold
 PNR_append-write_XRESET_CONTROLS := hold
-PNR_fetch-issue_XRESET_CONTROLS := hold
+# the burst issue also takes the front's job kills, the reorder buffers' can_alloc and
+# the merge stage's pops and partition ends
+PNR_fetch-issue_XRESET_CONTROLS := hold job_kill can_alloc blk_pop part_end
 PNR_append-div_XRESET_CONTROLS := start done
 # full is the grant queue's answer to the issue stage
 PNR_sched-grant_XRESET_CONTROLS := full
