@@ -351,9 +351,9 @@ have no such port, and fails on a build without a routed netlist.
      - 1
      - pass, low in reset
      - ``make pnr-xreset-front-irq``
-   * - read port ``bza_rdport``, on an earlier RTL, not retaken
-     - 117
-     - 6
+   * - read port ``bza_rdport``
+     - 96
+     - 7
      - pass, low in reset
      - ``make pnr-xreset-fetch-rdport``
    * - completion writer ``bza_cpl_writer``
@@ -407,10 +407,20 @@ have no such port, and fails on a build without a routed netlist.
      - pass
      - ``make pnr-xreset-wb-wrq``
    * - walker table cache ``bza_walk_prefetch``
-     - 2,001
+     - 2,002
      - 2
      - pass
      - ``make pnr-xreset-walk-prefetch``
+   * - walker translation ``bza_walk_xlate``
+     - 1,122
+     - 2
+     - pass
+     - ``make pnr-xreset-walk-xlate``
+   * - scheduler issue ``bza_sched_issue``
+     - 999
+     - 6
+     - pass
+     - ``make pnr-xreset-sched-issue``
    * - KV burst issue ``bza_kv_issue``
      - 2,695
      - 7
@@ -426,10 +436,10 @@ and with the offered block held at zero every output is known. The check still
 counts as failed.
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
-the ring-error bit of ``irq_status``. The routed netlists of the query loader, the
-reorder buffer, the divider, the walker translation and the scheduler issue were not
-kept from their layout run, and the builds that have not been routed have no
-netlist, so the check has not run on them. The write arbiter, which drives the AXI4
+the ring-error bit of ``irq_status``. The routed netlist of the divider was not kept
+from its layout run, the query loader's check has not been run on its routed
+netlist, and the builds that have not been routed have no netlist, so the check has
+not run on them. The write arbiter, which drives the AXI4
 write port of the top, has no layout build, and its check runs on its synthesized
 netlist only.
 

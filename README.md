@@ -198,7 +198,7 @@ ports must also be low in reset (Synthesis, Netlist checks).
 | scheduler job tracker `bza_sched_track` | 15,189 | 1,739 | 0 | +1.361 ns | +0.102 ns | +1.744 ns | +0.048 ns | pass, 1 output | `make pnr-sched-track` |
 | write tracker `bza_tracker`, 4 entries of 16 | 21,814 | 2,396 | 0 | +1.205 ns | +0.066 ns | +1.535 ns | +0.051 ns | pass, 9 outputs | `make pnr-tracker` |
 | write-back write queue `bza_wb_wrq`, scratch or output queue | 26,027 | 3,600 | 0 | +1.408 ns | +0.067 ns | +1.928 ns | +0.050 ns | pass, 2 outputs | `make pnr-wb-wrq` |
-| KV burst issue `bza_kv_issue` | 30,554 | 4,245 | 0 | +0.738 ns | +0.074 ns | +1.341 ns | +0.047 ns | fails, does not run (below) | `make pnr-fetch-issue` |
+| KV burst issue `bza_kv_issue` | 30,554 | 4,245 | 0 | +0.738 ns | +0.074 ns | +1.341 ns | +0.047 ns | fails, `blocks.ready` X (below) | `make pnr-fetch-issue` |
 | walker table cache `bza_walk_prefetch`, hold repaired with a 10 ps margin | 19,870 | 4,893 | 8 | +0.407 ns | +0.051 ns | +1.133 ns | +0.013 ns | pass, 2 outputs | `make pnr-walk-prefetch` |
 
 ## Source tree
@@ -294,13 +294,14 @@ The failing tests below are also listed, each with its reason, in
   macro's read enable, which has no register. A hold margin of 20 ps in the flow made
   global routing fail on congestion, and the fix, a register on the enable, is not
   in the release RTL (Synthesis, Layout).
-- The routed reset check of `fetch-issue` fails before it simulates, because the
-  generated testbench declares `err_valid` twice (Synthesis, Routed netlists).
+- The routed reset check of `fetch-issue` fails: `blocks.ready` follows the offered
+  block even while `blocks.valid` is low, and the check drives that block as X. No
+  block is taken while `blocks.valid` is low (Synthesis, Routed netlists).
 - The job table, the metadata hub, the bypass buffer, the write-back combiner,
   divider and converter, the glue logic of each unit's top module and the full-size
   design are not laid out, because none of them has a parameter that brings it under
   about 40,000 cells (Synthesis, Not laid out).
-- The netlist checks are partial and were run on an earlier RTL. `make netlist-test`
+- The netlist checks are partial. `make netlist-test`
   replaces only the front and the query loader by their netlists, because an 8-row
   flat top (about 8.7 M cells) is out of reach of the simulators, and the reset check
   from X has not run on the flat top, so the top's control outputs are checked on the
