@@ -250,10 +250,7 @@ at the slow corner, with a 3.0 ns clock and input and output delays of 0.6 ns. N
 path has negative slack. The build has 75,537 cells and 9,765 um\ :sup:`2`, with no
 macros, and a worst slack of +1.32 ns.
 
-The split by instance and the paths below were measured on an earlier RTL without
-the grant queue and not retaken.
-
-.. list-table:: Cells and area of ``make synth-sched``, earlier RTL without the grant queue
+.. list-table:: Cells and area of ``make synth-sched``
    :header-rows: 1
 
    * - Instance
@@ -261,31 +258,32 @@ the grant queue and not retaken.
      - Area (um\ :sup:`2`)
      - Macros
    * - ``bza_sched`` itself (sequence flags, job sequence table, input registers)
-     - 8,447
-     - 1,002.8
+     - 7,675
+     - 934.3
      - 0
    * - ``u_queue`` (start queue and partition counts)
-     - 34,193
-     - 4,563.8
+     - 34,964
+     - 4,612.1
+     - 0
+   * - ``u_grant`` (grant queue)
+     - 14,759
+     - 2,049.5
      - 0
    * - ``u_track`` (owed retirements and job ends)
-     - 15,106
-     - 1,706.0
+     - 14,997
+     - 1,689.2
      - 0
    * - ``u_issue`` (issue stage and fetch slots)
-     - 3,192
-     - 483.6
+     - 3,142
+     - 479.4
      - 0
    * - total
-     - 60,938
-     - 7,756.2
+     - 75,537
+     - 9,764.5
      - 0
 
-On that RTL the worst slack is +1.44 ns. Its path runs from the ``job_kill`` input through
-the stop term of the issue stage to ``part_walk.valid``, with 0.36 ns of logic
-between the input and output delays. The ten worst paths of the report all start
-at ``job_kill``, and the first one that ends in a register reaches the owed
-retirement count of a job with +1.45 ns.
+The ten worst paths of the report start at the ``job_kill`` input and end in the owed
+retirement counts of ``u_track``. The worst has +1.32 ns of slack.
 
 Verification
 ------------
