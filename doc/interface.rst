@@ -244,8 +244,11 @@ cycles of the burst's AW handshake, not counting cycles in which ``wready`` is l
 while ``wvalid`` is high. Write bursts with one AWID may be outstanding several at a
 time, and the block makes no assumption about the order of B responses across IDs.
 From the second cycle after reset on, ``bready`` is high in every cycle in which
-``bvalid`` is high, so a write response is never held off. ``bready`` may be low
-while ``bvalid`` is low.
+``bvalid`` is high and ``bresp`` is OKAY, so an OKAY response is never held off.
+The block can hold ``bready`` low against an error response (SLVERR or DECERR) to a
+write of the write-back unit while that unit still reports an earlier write error,
+and takes the response once the earlier report has been taken. ``bready`` may be
+low while ``bvalid`` is low.
 
 Each completion record is written as its own burst of one beat with ``awid`` 1,
 whose strobes cover exactly the record's 16-byte slot. Every other write burst

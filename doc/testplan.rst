@@ -423,8 +423,8 @@ first low cycle of each stretch is an error. Every write burst must see its ``wl
 handshake within 64 cycles of its AW handshake, not counting the cycles in which the
 memory model withholds ``wready`` from a valid beat. ``bready`` is watched in the same
 way as ``rready`` against the rule of the specification, which requires ``bready``
-only in the cycles in which ``bvalid`` is high. A cycle with ``bvalid`` high and
-``bready`` low is an error, and the other low cycles are counted. Each bench
+in the cycles in which an OKAY response is presented. Such a cycle with ``bready``
+low is an error, and the other low cycles are counted. Each bench
 prints its longest AW-to-``wlast`` wait when it ends. These tests of the CI list aim
 at the cases where a response or a write could wait inside the block.
 

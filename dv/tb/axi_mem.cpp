@@ -309,8 +309,9 @@ void AxiMemory::check_ready(const std::array<ReadPortOut, kReadPorts> &read, con
   if (bready_low) waits_.bready_low_cycles++;
   if (bready_held) {
     waits_.bready_held_cycles++;
-    if (!write_.bready_held)
-      TB_ERROR("wr: bready low with bvalid high, %zu responses due", write_.responses.size());
+    const uint8_t resp = write_.responses[write_.presented_index].burst.resp;
+    if (!write_.bready_held && !(resp & 2))
+      TB_ERROR("wr: bready low with an OKAY response presented, %zu responses due", write_.responses.size());
   }
   write_.bready_held = bready_held;
 }
