@@ -477,6 +477,8 @@ PNR_fetch-merge_UTILIZATION := 30
 # register between. The flow repairs hold on global-route parasitics, so this build
 # repairs with a 10 ps margin (the platform counts in ps) for what detailed routing changes.
 PNR_walk-prefetch_HOLD_MARGIN := 10
+# the same holds for the write data of the ready list's parameter RAM
+PNR_wb-ready_HOLD_MARGIN := 10
 # with a pin on every track, the clock pin of the query loader sits next to two pins of
 # part on M5 and the router leaves two spacing violations there
 PNR_qload_PIN_TRACKS := 2
