@@ -479,10 +479,9 @@ PNR_fetch-merge_UTILIZATION := 30
 PNR_walk-prefetch_HOLD_MARGIN := 10
 # the same holds for the write data of the ready list's parameter RAM
 PNR_wb-ready_HOLD_MARGIN := 10
-# with a pin on every track, the clock pin sits between two data pins on M5, and the
-# router leaves two spacing violations there
+# with a pin on every track, the clock pin of the query loader sits between two data
+# pins on M5, and the router leaves two spacing violations there
 PNR_qload_PIN_TRACKS := 2
-PNR_append-write_PIN_TRACKS := 2
 
 PNR_qload_TOP := bza_qload
 PNR_sched-queue_TOP := bza_sched_queue

@@ -411,6 +411,16 @@ have no such port, and fails on a build without a routed netlist.
      - 2
      - pass
      - ``make pnr-xreset-walk-prefetch``
+   * - query loader ``bza_qload``
+     - 2,576
+     - 6
+     - pass
+     - ``make pnr-xreset-qload``
+   * - ready list ``bza_wb_ready``
+     - 9,255
+     - 4
+     - pass
+     - ``make pnr-xreset-wb-ready``
    * - walker translation ``bza_walk_xlate``
      - 1,122
      - 2
@@ -437,9 +447,8 @@ counts as failed.
 
 Driven as X, ``doorbell_error`` makes ``irq`` X in every cycle after reset, through
 the ring-error bit of ``irq_status``. The routed netlist of the divider was not kept
-from its layout run, the query loader's check has not been run on its routed
-netlist, and the builds that have not been routed have no netlist, so the check has
-not run on them. The write arbiter, which drives the AXI4
+from its layout run, and the builds that have not been routed have no netlist, so
+the check has not run on them. The write arbiter, which drives the AXI4
 write port of the top, has no layout build, and its check runs on its synthesized
 netlist only.
 
@@ -808,14 +817,14 @@ Results
      - +0.050 (0.000)
      - 0
      - 0
-   * - ``make pnr-qload``, on an earlier RTL
-     - 15,107
-     - 6146.3
+   * - ``make pnr-qload``, pins two tracks apart
+     - 15,700
+     - 6190.6
      - 16
-     - +1.384 (0.000)
-     - +0.049 (0.000)
-     - +1.691 (0.000)
-     - +0.014 (0.000)
+     - +1.378 (0.000)
+     - +0.068 (0.000)
+     - +1.720 (0.000)
+     - +0.019 (0.000)
      - 0
      - 0
    * - ``make pnr-append-lane``
@@ -908,15 +917,15 @@ Results
      - +0.039 (0.000)
      - 0
      - 0
-   * - ``make pnr-append-write``, on an earlier RTL
-     - 10,414
-     - 1043.4
+   * - ``make pnr-append-write``, two router DRC violations
+     - 15,684
+     - 1552.2
      - 0
-     - +0.722 (0.000)
-     - +0.093 (0.000)
-     - +1.290 (0.000)
-     - +0.053 (0.000)
-     - 0
+     - +0.583 (0.000)
+     - +0.097 (0.000)
+     - +1.191 (0.000)
+     - +0.050 (0.000)
+     - 2
      - 0
    * - ``make pnr-sched-grant``
      - 15,466
@@ -998,29 +1007,47 @@ Results
      - +0.013 (0.000)
      - 0
      - 0
+   * - ``make pnr-wb-ready``
+     - 9,903
+     - 2094.7
+     - 3
+     - +0.518 (0.000)
+     - +0.048 (0.000)
+     - +1.463 (0.000)
+     - +0.007 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
-routed build in the table passes. Three builds were routed on an earlier RTL of
-their unit and not retaken: ``pnr-qload``, and ``pnr-append-write`` and ``pnr-append-read``
-from before the append path had six bypass slots.
+routed build in the table passes except ``pnr-append-write``. ``pnr-append-read`` was
+routed on an RTL of the append path with four bypass slots and not retaken.
 
-``pnr-walk-prefetch`` repairs hold with a margin of 10 ps
-(``PNR_walk-prefetch_HOLD_MARGIN``). Its input ``ram_rd_en`` drives the read enable
-of a fakeregfile tile with no register between, and the tile's clock arrives about
-48 ps after the reference flop's clock once the tree is built. The flow repairs hold
-on global-route parasitics, and without a margin detailed routing leaves that path
-3 ps short at the BC corner. With the margin the build inserts 911 hold buffers,
-detailed routing takes most of its 86 minutes and peaks at 8.2 GB, and the BC hold
-slack is +0.013 ns. A margin of 20 ps makes global routing fail on congestion.
+Two builds repair hold with a margin of 10 ps (``PNR_<build>_HOLD_MARGIN``), because
+an input port drives a pin of a fakeregfile tile with no register between, and the
+tile's clock arrives about 48 ps after the reference flop's clock once the tree is
+built. The flow repairs hold on global-route parasitics, and without a margin
+detailed routing leaves such a path a few picoseconds short at the BC corner: 3 ps
+from ``ram_rd_en`` to a read enable in ``pnr-walk-prefetch``, and 6 ps from
+``push_scratch`` to the write data of the parameter RAM in ``pnr-wb-ready``. With
+the margin ``pnr-walk-prefetch`` inserts 911 hold buffers, its detailed routing takes
+most of its 86 minutes and peaks at 8.2 GB, and its BC hold slack is +0.013 ns.
+``pnr-wb-ready`` inserts 88 and has +0.007 ns. A margin of 20 ps makes global
+routing of ``pnr-walk-prefetch`` fail on congestion.
+
+The query loader places its pins two tracks apart (``PNR_qload_PIN_TRACKS``). With a
+pin on every track, its clock pin sits between two pins of ``part`` on M5, and
+detailed routing leaves two spacing violations there. ``pnr-append-write`` has the
+same two violations at its clock pin, between two pins of ``info``, and its pins do
+not fit the edge of its core two tracks apart, so it fails on them. Its timing is
+met at both corners.
 
 ``pnr-fetch-reorder`` stops in clock tree synthesis. The write data of its tiles
 (``wdata_in``) comes straight from input ports, and after the tree is built those
 pins miss hold by up to 48 ps at the BC corner. Hold repair reaches the resizer's
-buffer limit after 990 buffers and stops the flow. The same build passed on an RTL
-of the reorder buffer from before a slot waited for its old rows, with +0.013 ns of
-BC hold. A register between the read data and the tile write data, which the
-release RTL does not have, would remove the path.
+buffer limit after 990 buffers and stops the flow. A register between the read data
+and the tile write data, which the release RTL does not have, would remove the
+path.
 
 Detailed routing takes most of the run time of a build, from 3 minutes for
 ``pnr-front-irq`` to 79 of the 106 minutes of ``pnr-append-read``. The largest peak
@@ -1035,8 +1062,9 @@ to ``max_group``, has +0.167 ns.
 Builds without a result
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Of the 34 builds in ``PNR_BUILDS``, the 24 routed builds in the table pass, and
-``make pnr`` has not been run as a whole. The others have no result:
+Of the 34 builds in ``PNR_BUILDS``, 24 pass, ``pnr-append-write`` fails on two
+router DRC violations (above), and ``make pnr`` has not been run as a whole. The
+others have no result:
 
 .. list-table:: Layout builds without a result
    :header-rows: 1
@@ -1059,7 +1087,6 @@ Of the 34 builds in ``PNR_BUILDS``, the 24 routed builds in the table pass, and
        machine
    * - ``pnr-wb-comb-read``
      - not run
-   * - ``pnr-wb-ready``
-     - not run to the end
 
-So the score dot-product tree has no routed build, and neither has the combiner.
+So the score dot-product tree has no routed build, and neither has the combiner's
+read engine.

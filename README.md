@@ -169,13 +169,14 @@ softmax lane of 32 (running sum, V-scale multiplier and exp2), one PV accumulato
 lane of the 128 in a row, the sign-count and dot-product trees of one score row, and
 the write tracker at 4 entries of 16. The table lists the builds that have been
 routed, and `fetch-reorder`, which stops in clock tree synthesis. Each routed build
-has no unrouted net, no router DRC violation and no negative slack. Every valid, ready, busy and interrupt output
+but `append-write` has no unrouted net, no router DRC violation and no negative
+slack. Every valid, ready, busy and interrupt output
 of a build must be known after reset, and those of the builds that drive the top's
 ports must also be low in reset (Synthesis, Netlist checks).
 
 | Build | Cells | Area (um2) | Macros | WC setup | WC hold | BC setup | BC hold | Reset from X | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| query loader `bza_qload`, 32 rows, on an earlier RTL, not retaken | 15,107 | 6,146 | 16 | +1.384 ns | +0.049 ns | +1.691 ns | +0.014 ns | not run | `make pnr-qload` |
+| query loader `bza_qload`, 32 rows, pins two tracks apart | 15,700 | 6,191 | 16 | +1.378 ns | +0.068 ns | +1.720 ns | +0.019 ns | pass, 6 outputs | `make pnr-qload` |
 | reorder buffer `bza_reorder`, one of four ports, fails hold repair in clock tree synthesis | | | 16 | | | | -0.048 ns before routing | not run | `make pnr-fetch-reorder` |
 | walker translation `bza_walk_xlate` | 10,850 | 1,131 | 0 | +1.036 ns | +0.079 ns | +1.458 ns | +0.050 ns | pass, 2 outputs | `make pnr-walk-xlate` |
 | scheduler issue `bza_sched_issue` | 4,511 | 590 | 0 | +1.390 ns | +0.062 ns | +1.611 ns | +0.051 ns | pass, 6 outputs | `make pnr-sched-issue` |
@@ -191,15 +192,16 @@ ports must also be low in reset (Synthesis, Netlist checks).
 | score sign count `bza_csa_tree`, 128 terms of 8 bits | 7,411 | 797 | 0 | +0.693 ns | +0.215 ns | +1.295 ns | +0.157 ns | no control output | `make pnr-score-count` |
 | descriptor fetch `bza_desc_fetch` | 8,726 | 1,218 | 0 | +1.007 ns | +0.055 ns | +1.460 ns | +0.046 ns | pass, 7 outputs | `make pnr-front-desc` |
 | softmax scale multiplier `bza_mul_add`, 32 x 24 bits, one lane of 32 | 7,796 | 874 | 0 | +1.249 ns | +0.033 ns | +1.869 ns | +0.039 ns | no control output | `make pnr-softmax-scale` |
-| append writer `bza_append_write`, on an earlier RTL, not retaken | 10,414 | 1,043 | 0 | +0.722 ns | +0.093 ns | +1.290 ns | +0.053 ns | pass, 7 outputs | `make pnr-append-write` |
+| append writer `bza_append_write`, fails with 2 router DRC violations at the clock pin | 15,684 | 1,552 | 0 | +0.583 ns | +0.097 ns | +1.191 ns | +0.050 ns | not run | `make pnr-append-write` |
 | scheduler grant queue `bza_sched_grant` | 15,466 | 2,181 | 0 | +1.339 ns | +0.068 ns | +1.672 ns | +0.052 ns | pass, 5 outputs | `make pnr-sched-grant` |
-| append source read `bza_append_read`, on an earlier RTL, not retaken | 18,638 | 2,100 | 0 | +0.161 ns | +0.074 ns | +1.057 ns | +0.046 ns | pass, 7 outputs | `make pnr-append-read` |
+| append source read `bza_append_read`, on an earlier RTL with four bypass slots, not retaken | 18,638 | 2,100 | 0 | +0.161 ns | +0.074 ns | +1.057 ns | +0.046 ns | pass, 7 outputs | `make pnr-append-read` |
 | write-back serializer `bza_wb_ser` | 6,036 | 518 | 0 | +0.845 ns | +0.084 ns | +1.365 ns | +0.061 ns | pass, 1 output | `make pnr-wb-ser` |
 | scheduler job tracker `bza_sched_track` | 15,189 | 1,739 | 0 | +1.361 ns | +0.102 ns | +1.744 ns | +0.048 ns | pass, 1 output | `make pnr-sched-track` |
 | write tracker `bza_tracker`, 4 entries of 16 | 21,814 | 2,396 | 0 | +1.205 ns | +0.066 ns | +1.535 ns | +0.051 ns | pass, 9 outputs | `make pnr-tracker` |
 | write-back write queue `bza_wb_wrq`, scratch or output queue | 26,027 | 3,600 | 0 | +1.408 ns | +0.067 ns | +1.928 ns | +0.050 ns | pass, 2 outputs | `make pnr-wb-wrq` |
 | KV burst issue `bza_kv_issue` | 30,554 | 4,245 | 0 | +0.738 ns | +0.074 ns | +1.341 ns | +0.047 ns | fails, `blocks.ready` X (below) | `make pnr-fetch-issue` |
 | walker table cache `bza_walk_prefetch`, hold repaired with a 10 ps margin | 19,870 | 4,893 | 8 | +0.407 ns | +0.051 ns | +1.133 ns | +0.013 ns | pass, 2 outputs | `make pnr-walk-prefetch` |
+| ready list and combine queue `bza_wb_ready`, hold repaired with a 10 ps margin | 9,903 | 2,095 | 3 | +0.518 ns | +0.048 ns | +1.463 ns | +0.007 ns | pass, 4 outputs | `make pnr-wb-ready` |
 
 ## Source tree
 
@@ -284,16 +286,17 @@ The failing tests below are also listed, each with its reason, in
   SYNTH_ROWS=32` needs more than the 9 GB memory limit of a build. Yosys holds 7.3 GB
   from technology mapping on, and one ABC run of a 32-lane softmax multiplier takes
   up to 3.25 GB (Synthesis, Top level).
-- `make pnr` has not run as a whole, and 9 of its 34 builds (`append-rsv`,
-  `walk-out`, `fetch-merge`, `softmax-exp2`, `sched-queue`, `wb-wr`, `score-tree`,
-  `wb-comb-read` and `wb-ready`) have no result. `softmax-exp2`, `sched-queue`,
+- Layout: 24 of the 34 builds of `make pnr` pass, and `make pnr` has not run as a
+  whole. `fetch-reorder` stops in clock tree synthesis, because the hold repair of
+  its macro write data, which comes straight from input ports, reaches the buffer
+  limit, and `append-write` ends with two spacing violations at its clock pin, where
+  two tracks between pins do not fit its edge. `softmax-exp2`, `sched-queue`,
   `wb-wr` and `score-tree` need about 11 GB each in detailed routing, more than the
-  memory limit of a build, and the others have not been routed to the end on the
-  release RTL (Synthesis, Layout).
-- `walk-prefetch` misses BC hold by 3 ps on the path from its `ram_rd_en` input to a
-  macro's read enable, which has no register. A hold margin of 20 ps in the flow made
-  global routing fail on congestion, and the fix, a register on the enable, is not
-  in the release RTL (Synthesis, Layout).
+  memory limit of a build, `append-rsv`, `walk-out` and `fetch-merge` did not finish
+  detailed routing within the time of a run, and `wb-comb-read` has not been run
+  (Synthesis, Builds without a result).
+- `append-read` was routed on an RTL with four bypass slots and not retaken, because
+  its layout takes about two hours (Synthesis, Layout).
 - The routed reset check of `fetch-issue` fails: `blocks.ready` follows the offered
   block even while `blocks.valid` is low, and the check drives that block as X. No
   block is taken while `blocks.valid` is low (Synthesis, Routed netlists).
