@@ -286,15 +286,15 @@ The failing tests below are also listed, each with its reason, in
   SYNTH_ROWS=32` needs more than the 9 GB memory limit of a build. Yosys holds 7.3 GB
   from technology mapping on, and one ABC run of a 32-lane softmax multiplier takes
   up to 3.25 GB (Synthesis, Top level).
-- Layout: 24 of the 34 builds of `make pnr` pass, and `make pnr` has not run as a
-  whole. `fetch-reorder` stops in clock tree synthesis, because the hold repair of
-  its macro write data, which comes straight from input ports, reaches the buffer
-  limit, and `append-write` ends with two spacing violations at its clock pin, where
-  two tracks between pins do not fit its edge. `softmax-exp2`, `sched-queue`,
-  `wb-wr` and `score-tree` need about 11 GB each in detailed routing, more than the
-  memory limit of a build, `append-rsv`, `walk-out` and `fetch-merge` did not finish
-  detailed routing within the time of a run, and `wb-comb-read` has not been run
-  (Synthesis, Builds without a result).
+- Two layouts fail. `fetch-reorder` stops in clock tree synthesis, because hold
+  repair of the macro write data that comes straight from its input ports reaches the
+  buffer limit, and `append-write` ends with two spacing violations at its clock pin,
+  because its pins do not fit its edge two tracks apart (Synthesis, Layout).
+- 8 of the 34 layouts have no result, so `make pnr` has not run as a whole.
+  `softmax-exp2`, `sched-queue`, `wb-wr` and `score-tree` need about 11 GB each in
+  detailed routing, more than a build may take here, `append-rsv`, `walk-out` and
+  `fetch-merge` did not finish detailed routing within a run, and `wb-comb-read` has
+  not been run (Synthesis, Builds without a result).
 - `append-read` was routed on an RTL with four bypass slots and not retaken, because
   its layout takes about two hours (Synthesis, Layout).
 - The routed reset check of `fetch-issue` fails: `blocks.ready` follows the offered
@@ -321,6 +321,9 @@ The failing tests below are also listed, each with its reason, in
   Append ordering model, What the models leave out).
 - Only one test withdraws an append write address, and that the write was withdrawn
   at the arbiter is inferred from the port timing (Test plan, Checks with limits).
+- The specification gives no bound on when the reads of descriptor slots reserved
+  before `ENABLE` is cleared are issued, so software that clears `ENABLE` cannot tell
+  from the ports when the last of them has been issued (Interface, Descriptor ring).
 - The bypass buffer (six slots of four tokens) is 48 kbit of flops, about 390,000
   cells, rather than a RAM macro, because the token merge looks it up
   combinationally (Append path, Bypass buffer).
