@@ -323,7 +323,8 @@ The failing tests below are also listed, each with its reason, in
   at the arbiter is inferred from the port timing (Test plan, Checks with limits).
 - The specification gives no bound on when the reads of descriptor slots reserved
   before `ENABLE` is cleared are issued, so software that clears `ENABLE` cannot tell
-  from the ports when the last of them has been issued (Interface, Descriptor ring).
+  from the ports when the last of them has been issued (Interface specification,
+  Descriptor ring).
 - The bypass buffer (six slots of four tokens) is 48 kbit of flops, about 390,000
   cells, rather than a RAM macro, because the token merge looks it up
   combinationally (Append path, Bypass buffer).
