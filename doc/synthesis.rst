@@ -421,6 +421,11 @@ have no such port, and fails on a build without a routed netlist.
      - 4
      - pass
      - ``make pnr-xreset-wb-ready``
+   * - combiner read engine ``bza_wb_comb_read``
+     - 2,223
+     - 2
+     - pass
+     - ``make pnr-xreset-wb-comb-read``
    * - walker translation ``bza_walk_xlate``
      - 1,122
      - 2
@@ -667,11 +672,11 @@ design, the two arrays and ``bza_top`` are not laid out.
    * - 
      - ``pnr-wb-comb-read``
      - ``bza_wb_comb_read``, the combiner's read engine
-     - not synthesized on its own
+     - 6,738
    * - 
      - ``pnr-wb-ready``
      - ``bza_wb_ready``, the ready list and combine queue
-     - not synthesized on its own
+     - 9,577
    * - softmax
      - ``pnr-softmax-exp2``
      - ``bza_exp2``, 1 lane of 32
@@ -1017,6 +1022,16 @@ Results
      - +0.007 (0.000)
      - 0
      - 0
+   * - ``make pnr-wb-comb-read``
+     - 6,886
+     - 940.6
+     - 0
+     - +1.441 (0.000)
+     - +0.070 (0.000)
+     - +1.698 (0.000)
+     - +0.044 (0.000)
+     - 0
+     - 0
 
 Cells are counted after routing, with the buffers that the flow inserted and without
 fill, decap and tap cells. The area is that of these cells and the macros. Every
@@ -1062,7 +1077,7 @@ to ``max_group``, has +0.167 ns.
 Builds without a result
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Of the 34 builds in ``PNR_BUILDS``, 24 pass, ``pnr-append-write`` fails on two
+Of the 34 builds in ``PNR_BUILDS``, 25 pass, ``pnr-append-write`` fails on two
 router DRC violations (above), and ``make pnr`` has not been run as a whole. The
 others have no result:
 
@@ -1085,8 +1100,5 @@ others have no result:
      - not run, because at about 0.3 GB per 1,000 cells detailed routing needs
        about 11 GB each, more than a build may take beside other work on this
        machine
-   * - ``pnr-wb-comb-read``
-     - not run
 
-So the score dot-product tree has no routed build, and neither has the combiner's
-read engine.
+So the score dot-product tree has no routed build.

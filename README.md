@@ -202,6 +202,7 @@ ports must also be low in reset (Synthesis, Netlist checks).
 | KV burst issue `bza_kv_issue` | 30,554 | 4,245 | 0 | +0.738 ns | +0.074 ns | +1.341 ns | +0.047 ns | fails, `blocks.ready` X (below) | `make pnr-fetch-issue` |
 | walker table cache `bza_walk_prefetch`, hold repaired with a 10 ps margin | 19,870 | 4,893 | 8 | +0.407 ns | +0.051 ns | +1.133 ns | +0.013 ns | pass, 2 outputs | `make pnr-walk-prefetch` |
 | ready list and combine queue `bza_wb_ready`, hold repaired with a 10 ps margin | 9,903 | 2,095 | 3 | +0.518 ns | +0.048 ns | +1.463 ns | +0.007 ns | pass, 4 outputs | `make pnr-wb-ready` |
+| combiner read engine `bza_wb_comb_read` | 6,886 | 941 | 0 | +1.441 ns | +0.070 ns | +1.698 ns | +0.044 ns | pass, 2 outputs | `make pnr-wb-comb-read` |
 
 ## Source tree
 
@@ -258,7 +259,7 @@ Test plan, Continuous integration describes how the jobs are scheduled.
 
 | `.ci/run` on a fresh clone, empty `HOME` | Wall time | Limit |
 |---|---|---|
-| 8 cores, with layout runs on the same machine | 29 min 53 s | 30 min |
+| 8 cores, with soak and layout runs on the same machine | 14 min 28 s | 30 min |
 | two cores (`taskset -c 0,1`, `JOBS=2`), release RTL, CI list without the 19 tests of the reset, meeting-request and review groups | 48 min 32 s | 90 min |
 
 ## Known issues
@@ -290,11 +291,11 @@ The failing tests below are also listed, each with its reason, in
   repair of the macro write data that comes straight from its input ports reaches the
   buffer limit, and `append-write` ends with two spacing violations at its clock pin,
   because its pins do not fit its edge two tracks apart (Synthesis, Layout).
-- 8 of the 34 layouts have no result, so `make pnr` has not run as a whole.
+- 7 of the 34 layouts have no result, so `make pnr` has not run as a whole.
   `softmax-exp2`, `sched-queue`, `wb-wr` and `score-tree` need about 11 GB each in
-  detailed routing, more than a build may take here, `append-rsv`, `walk-out` and
-  `fetch-merge` did not finish detailed routing within a run, and `wb-comb-read` has
-  not been run (Synthesis, Builds without a result).
+  detailed routing, more than a build may take here, and `append-rsv`, `walk-out`
+  and `fetch-merge` did not finish detailed routing within a run (Synthesis, Builds
+  without a result).
 - `append-read` was routed on an RTL with four bypass slots and not retaken, because
   its layout takes about two hours (Synthesis, Layout).
 - The routed reset check of `fetch-issue` fails: `blocks.ready` follows the offered
