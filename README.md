@@ -158,7 +158,9 @@ Layout uses the same flow from one configuration (`syn/pnr_config.mk`) and one s
 of constraints (`syn/pnr.sdc`: 3.0 ns clock, maximum and minimum port delays of
 0.6 ns and 50 ps, referenced to a flop's clock pin), and times each routed build at
 the slow (WC) and fast (BC) corners (Synthesis, Layout). Referencing the port delays
-to a flop's clock pin assumes a clock tree balanced across units.
+to a flop's clock pin assumes a clock tree balanced across units. A few builds set
+a lower utilization, a hold margin of 10 ps or wider pin spacing in the Makefile,
+each with its reason (Synthesis, Layout).
 
 Only the query loader is laid out whole. Every other unit has more than about 40,000
 cells, so it is laid out as its sub-modules, each with the parameters that its
