@@ -524,7 +524,9 @@ hold are repaired and checked at both corners.
    * - macro halo
      - 2 um on each side
    * - pin spacing
-     - one track
+     - one track, two for ``pnr-qload``
+   * - hold repair margin
+     - none, 10 ps for ``pnr-walk-prefetch`` and ``pnr-wb-ready``
    * - timing repair
      - every violating endpoint (``TNS_END_PERCENT = 100``)
    * - threads per flow
