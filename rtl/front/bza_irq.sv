@@ -64,6 +64,18 @@ module bza_irq
     end
   end
 
-  assign irq = rst_n && (irq_status & irq_enable) != '0;
+  // The level leaves a flop, so a raise and a disable at one edge cannot pass a pulse.
+  // The AND with rst_n keeps the port low from the start of a reset.
+  logic irq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= (irq_status & irq_enable) != '0;
+    end
+  end
+
+  assign irq = rst_n && irq_q;
 
 endmodule

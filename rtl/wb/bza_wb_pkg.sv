@@ -133,14 +133,25 @@ package bza_wb_pkg;
     return shifted;
   endfunction
 
+  // every step shifts all 128 bits, so the low half is brought up with the high half
   function automatic logic [127:0] normalize128(input logic [127:0] value,
                                                 output logic [6:0] zeros);
     logic [127:0] shifted;
-    logic [  5:0] low_zeros;
-    zeros[6] = value[127:64] == '0;
-    shifted = zeros[6] ? value << 64 : value;
-    shifted[127:64] = normalize64(shifted[127:64], low_zeros);
-    zeros[5:0] = low_zeros;
+    shifted  = value;
+    zeros[6] = shifted[127:64] == '0;
+    if (zeros[6]) shifted = shifted << 64;
+    zeros[5] = shifted[127:96] == '0;
+    if (zeros[5]) shifted = shifted << 32;
+    zeros[4] = shifted[127:112] == '0;
+    if (zeros[4]) shifted = shifted << 16;
+    zeros[3] = shifted[127:120] == '0;
+    if (zeros[3]) shifted = shifted << 8;
+    zeros[2] = shifted[127:124] == '0;
+    if (zeros[2]) shifted = shifted << 4;
+    zeros[1] = shifted[127:126] == '0;
+    if (zeros[1]) shifted = shifted << 2;
+    zeros[0] = !shifted[127];
+    if (zeros[0]) shifted = shifted << 1;
     return shifted;
   endfunction
 
