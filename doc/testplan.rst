@@ -58,7 +58,10 @@ runs.
 A line or branch point is counted once per module and source position, so it is
 covered when any instance of its module reaches it in any test or testbench, in
 either build. Only files under ``rtl/`` are counted, and the bound checkers are
-excluded. Every exclusion is made in ``dv/coverage/waivers.vlt`` with its reason.
+excluded. Every exclusion has its reason beside it. Exclusions of whole files and of
+constant functions are made in ``dv/coverage/waivers.vlt``, and the loop of the token
+merge that is empty at the shipped ``V_PULL_LATENCY`` is enclosed in ``coverage_off``
+and ``coverage_on`` comments in its source, so the exclusion moves with the code.
 The report fails when:
 
 * the total line or branch coverage of ``rtl/`` is below 90%

@@ -11,6 +11,3 @@ coverage_off -file "*rtl/compute/bza_prefix_add.sv" -lines 10-14
 // blocks of their if chains, whose arms all end in return, though every call takes one arm
 coverage_off -file "*rtl/wb/bza_wb_div_lane.sv" -lines 30-36
 coverage_off -file "*rtl/wb/bza_wb_div_lane.sv" -lines 129-137
-
-// the loop body is empty while V_PULL_LATENCY is 2
-coverage_off -file "*rtl/fetch/bza_kv_merge.sv" -lines 218-220

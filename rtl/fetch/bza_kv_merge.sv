@@ -318,9 +318,12 @@ module bza_kv_merge
       v_bypass_q <= pull_head.bypass;
     end
     v_stage_q[0] <= v_bypass_q ? bypass.v_data : rd_data[{v_pair_q, 1'b1}];
+    // the loop body is empty while V_PULL_LATENCY is 2
+    // verilator coverage_off
     for (int i = 1; i < V_STAGES; i++) begin
       v_stage_q[i] <= v_stage_q[i-1];
     end
+    // verilator coverage_on
   end
 
   assign kv.v_data = v_stage_q[V_STAGES-1];
