@@ -15,18 +15,16 @@ Clock and reset
 
 The block has one clock, ``clk`` (333 MHz), and one synchronous, active-low reset,
 ``rst_n``, which must be held low for at least 8 cycles. Every register and every
-control state of the block is reset. From the first rising edge of ``clk`` at which
-``rst_n`` is sampled low until ``rst_n`` is sampled high:
+control state of the block is reset.
 
-* no ready or valid output of any port is asserted (``s_axil_awready``,
-  ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, and
-  every ``arvalid``, ``rready``, ``awvalid``, ``wvalid`` and ``bready`` of the
-  managers are low), so no port accepts or starts a transfer;
-* ``irq`` is low.
-
-Before that first edge the outputs still show the state from before the reset.
-The register manager and the memory system must drive no valid input while
-``rst_n`` is low.
+Every ready and valid output (``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, and every ``arvalid``,
+``rready``, ``awvalid``, ``wvalid`` and ``bready`` of the managers) and ``irq`` is
+low while ``rst_n`` is low, without waiting for an edge, so no port accepts or starts
+a transfer. Once ``rst_n`` rises, the register slave's readies can rise before the
+edge that samples it high. The register manager and the memory system must drive no
+valid input until after the first rising edge of ``clk`` at which ``rst_n`` is
+sampled high.
 
 Every register takes its reset value (see Registers), including ``CTRL``, the ring
 indices, the configuration, ``IRQ_STATUS``, the counters, the first-error log and the
@@ -209,7 +207,7 @@ All ports are sampled on the rising edge of ``clk``.
    * - ``irq``
      - out
      - 1
-     - level, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+     - level, from a flop (see Interrupts)
 
 .. list-table:: Parameter of ``bza_top``
    :header-rows: 1
@@ -264,7 +262,8 @@ Registers
 Registers are 32 bits wide at 4-byte aligned offsets. Addresses not listed, and bits
 outside the fields listed for a register, read as zero and ignore writes. The
 exceptions are ``DESC_SIZE``, ``CPL_SIZE``, ``PART_LEN`` and ``KV_HEADS``, whose whole
-32-bit value is checked, so a write with a bit set above the legal range is ignored.
+32-bit value, after the write's byte strobes are applied, is checked, so a write with
+a bit set above the legal range is ignored.
 "RW" registers read back what was last written, and a write of a value that a
 register ignores leaves it unchanged. "RO" registers ignore writes. "W1C" bits are cleared by
 writing 1, and writing 0 leaves them unchanged. "WO" registers read as zero.
@@ -306,7 +305,8 @@ field set.
      - RO
      - 1
      - bit 0 ``IDLE``: the job table is empty and no descriptor fetch is
-       outstanding
+       outstanding. A job leaves the job table when its record's write response
+       returns.
    * - 0x010, 0x014
      - ``DESC_BASE_LO``, ``_HI``
      - RW
@@ -425,11 +425,10 @@ field set.
      - ``ERR_ADDR_LO``, ``_HI``
      - RO
      - 0
-     - the faulting address: the block-table entry (TABLE_FAULT), the scale
-       (SCALE_FAULT, the pair address plus 4 when the V scale is the bad one),
-       the first address of the failing burst (READ_ERROR, WRITE_ERROR) or, for a
-       descriptor whose read failed, the descriptor's own address. It is 0 for
-       every other status.
+     - the faulting address: the block-table entry (TABLE_FAULT), the scale pair
+       (SCALE_FAULT, plus 4 when only the V scale is bad), the first address of the
+       failing burst (READ_ERROR, WRITE_ERROR) or, for a descriptor whose read
+       failed, the descriptor's own address. It is 0 for every other status.
    * - 0x110
      - ``ERR_CLEAR``
      - WO
@@ -465,7 +464,8 @@ field set.
    * - 0x20C
      - cycles in which ``STATUS.IDLE`` is 0
    * - 0x210
-     - appended elements that saturated
+     - appended elements that saturated, equal to the sum of the records'
+       saturation counts once every record is written
    * - 0x214
      - completion records written with status READ_ERROR
    * - 0x218
@@ -555,24 +555,27 @@ back, because the descriptors that such a doorbell withdraws may already have be
 read, and which of them run is not defined. Software must not rewrite an announced
 entry before ``DESC_CONS`` has passed it.
 
-A descriptor is fetched only while the job table has a free entry for it. Several
-descriptors may be fetched in one burst and ahead of need. An error response on one
-beat of such a burst fails only the descriptor of that beat, and the other
-descriptors of the burst are processed normally.
+A descriptor is fetched only while the job table has a free entry for it. It takes
+its entry, and shows in ``JOB_STATUS``, when its read is reserved, before the read
+address is issued. Several descriptors may be fetched in one burst and ahead of
+need. An error response on one beat of such a burst fails only the descriptor of
+that beat, and the other descriptors of the burst are processed normally.
 
 Completion ring
 ~~~~~~~~~~~~~~~
 
 Each job ends with exactly one 16-byte completion record, written to
 ``CPL_BASE + 16 * (CPL_PROD mod 2^CPL_SIZE)``. ``CPL_PROD`` advances when the
-record's write response returns. The phase bit of the record written at index c
-(the value of ``CPL_PROD`` that names its slot) is 1 when bit ``CPL_SIZE`` of c is 0,
-and 0 otherwise. A record is issued only after every write of its job has its
-response, and no write of the job follows it. Records of one sequence are written in
-descriptor order, after every older record of the sequence. The record of a
-descriptor whose read returned an error waits for no sequence, because the
-descriptor has no readable sequence number. Records of different
-sequences are independent, so the ring as a whole is not in descriptor order.
+record's write response returns. A read of ``CPL_PROD`` accepted in cycle t counts
+every record whose write response handshake is in cycle t or earlier. The phase bit
+of the record written at index c (the value of ``CPL_PROD`` that names its slot) is
+1 when bit ``CPL_SIZE`` of c is 0, and 0 otherwise. A record is issued only after
+every write of its job has its response, and no write of the job follows it. Records
+of one sequence are written in descriptor order, after every older record of the
+sequence. The record of a descriptor whose read returned an error waits for no
+sequence, because the descriptor has no readable sequence number. Records of
+different sequences are independent, so the ring as a whole is not in descriptor
+order.
 
 A record is issued only while ``(I - CPL_CONS) mod 2^16`` is below the ring size,
 where I is the number of records issued so far (I equals ``CPL_PROD`` while no
@@ -588,23 +591,26 @@ and ``IRQ_STATUS.RING_ERROR`` is set.
 Interrupts
 ~~~~~~~~~~
 
-``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. After a register
-write that changes ``IRQ_STATUS`` or ``IRQ_ENABLE``, or a doorbell that sets
-``RING_ERROR``, ``IRQ_STATUS`` and ``irq`` show the new value within 4 cycles of the
-write response.
+``irq`` is driven from a flop and is glitch-free while ``rst_n`` is high. In a cycle
+in which ``rst_n`` is high, ``irq`` is high exactly when any bit of
+``IRQ_STATUS & IRQ_ENABLE`` was set in the cycle before. After a register write that
+changes ``IRQ_STATUS`` or ``IRQ_ENABLE``, or a doorbell that sets ``RING_ERROR``,
+``IRQ_STATUS`` and ``irq`` show the new value within 4 cycles of the write response.
 
 Every record write response, also one with an error, increments an internal count of
 uncounted records. When the count is at least ``IRQ_COAL_COUNT`` (0 acts as 1),
 ``IRQ_STATUS.COMPLETION`` is set and the count returns to 0. A value of
 ``IRQ_COAL_COUNT`` that is written below the records already counted therefore sets
-``COMPLETION`` no later than with the next record write response.
-When ``IRQ_COAL_TIMER`` is nonzero and the count has been nonzero for
-``IRQ_COAL_TIMER`` cycles since the write response of the first record it counts,
-``COMPLETION`` is set and the count returns to 0. ``JOB_ERROR`` is set by the write
-response of any record whose status is not OK, without coalescing. Interrupt bits
-are therefore raised only after the record they announce is in memory. A bit is set,
-and ``irq`` rises if the bit is enabled, within 16 cycles of the write response that
-sets it or of the end of the timer's period.
+``COMPLETION`` no later than with the next record write response. When
+``IRQ_COAL_TIMER`` is nonzero and the count has been nonzero for ``IRQ_COAL_TIMER``
+cycles since the write response of the first record it counts, ``COMPLETION`` is set
+and the count returns to 0. A value of ``IRQ_COAL_TIMER`` that is written at or
+below the cycles for which the count has already been nonzero sets ``COMPLETION``
+within 4 cycles of the write response. ``JOB_ERROR`` is set by the write response of
+any record whose status is not OK, without coalescing. Interrupt bits are therefore
+raised only after the record they announce is in memory. A bit is set, and ``irq``
+rises if the bit is enabled, within 16 cycles of the write response that sets it or
+of the end of the timer's period.
 
 Abort
 ~~~~~
@@ -777,7 +783,8 @@ because the block could not read the descriptor.
 
 A job records the first error that it meets. DESC_INVALID, and DEPENDENCY of a job
 that starts while its sequence's append-failed flag is set, are found before any
-other access of the job. When a job meets several other errors, which
+other access of the job. An invalid descriptor ends with DESC_INVALID, also while
+its sequence's flag is set. When a job meets several other errors, which
 of them is reported depends on timing and is not defined. The output and
 log-sum-exp of a job whose status is not OK are undefined, and may be partly
 written.
@@ -794,15 +801,17 @@ per 16-token logical block: entry b covers positions 16b to 16b + 15. An entry e
 names the K page of KV head 0, and KV head h uses page e + 2h for K and page
 e + 2h + 1 for V. An entry is valid when bit 31 is clear, e is even and
 e + 2H - 1 is below ``POOL_PAGES`` (H is ``KV_HEADS``). For attention, a job reads
-block-table lines and scale pairs only for its positions 0 to L - n - 1 (0 to L - 1
-without ``append``). Its append reads the entries of positions L - n to L - 1 and
-the scale pair of the first page that it appends into when it does not open that
-page (see Appends). Only the entries and pairs that a job reads can fail it, and a
-bad entry of an appended position fails the job with TABLE_FAULT as any other bad
-entry does. Reads issued before a job fails or is aborted stand, so such a job may
-have read lines and pairs of blocks that it never fetches. A block-table line (16
-entries, 64 bytes) read for one job is never used for another job, so a table that
-software writes before the doorbell is always seen.
+the K and V lines of its positions 0 to L - n - 1 (0 to L - 1 without ``append``),
+each once, and no other KV line, and it reads block-table lines and scale pairs only
+for those positions. A job that fails or is aborted can stop before it has read them
+all. Its append reads the entries of positions L - n to L - 1 and the scale pair of
+the first page that it appends into when it does not open that page (see Appends).
+Only the entries and pairs that a job reads can fail it, and a bad entry of an
+appended position fails the job with TABLE_FAULT as any other bad entry does. Reads
+issued before a job fails or is aborted stand, so such a job may have read lines and
+pairs of blocks that it never fetches. A block-table line (16 entries, 64 bytes)
+read for one job is never used for another job, so a table that software writes
+before the doorbell is always seen.
 
 The scale table holds one FP32 dequantization scale per page at
 ``SCALE_BASE + 4 p``. The K and V scales of a block form the aligned 8-byte pair
@@ -954,7 +963,10 @@ the jobs of one sequence are written in descriptor order, so the committed appen
 of a sequence always form a prefix and software resumes at the first append that
 is not committed. The saturation count of the record counts the saturated elements of the append
 writes that were issued (0 when the append failed before any write). An invalid
-descriptor never sets an append-failed flag. Source values are not flushed, so
+descriptor never sets an append-failed flag. A descriptor whose read returns an
+error is no append of any sequence. It sets no flag and holds no job back, so
+software itself drops the results of the younger jobs of the sequence that the
+descriptor was written for. Source values are not flushed, so
 subnormal BF16 source values are quantized as they are, and R keeps IEEE
 subnormals. Two appends of one sequence that write the same line (a
 rewritten draft token) are written in descriptor order, and the younger write is
@@ -1256,7 +1268,7 @@ resource.
      - Started in descriptor order. A job waits until every earlier append of its
        sequence has reserved its tracker entries. A read of the later job that
        overlaps a write of the earlier job's append returns the written data. If
-       the earlier append fails, the later job ends with DEPENDENCY.
+       the earlier append fails (see Appends), the later job ends with DEPENDENCY.
    * - appends of one sequence to one position or one page
      - Written in descriptor order, each write after the older write's response
        (see Appends).

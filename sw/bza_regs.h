@@ -3,6 +3,12 @@
 
 #include <stdint.h>
 
+#ifdef __cplusplus
+#define BZA_STATIC_ASSERT static_assert
+#else
+#define BZA_STATIC_ASSERT _Static_assert
+#endif
+
 /* register offsets */
 #define BZA_ID              0x000u
 #define BZA_CTRL            0x004u
@@ -126,7 +132,7 @@ struct bza_desc {
   uint64_t reserved1;
 };
 
-_Static_assert(sizeof(struct bza_desc) == BZA_DESC_BYTES, "descriptor size");
+BZA_STATIC_ASSERT(sizeof(struct bza_desc) == BZA_DESC_BYTES, "descriptor size");
 
 #define BZA_DESC_APPEND (1u << 0)
 
@@ -139,7 +145,7 @@ struct bza_cpl {
   uint32_t reserved;
 };
 
-_Static_assert(sizeof(struct bza_cpl) == BZA_CPL_BYTES, "completion record size");
+BZA_STATIC_ASSERT(sizeof(struct bza_cpl) == BZA_CPL_BYTES, "completion record size");
 
 #define BZA_CPL_APPEND_COMMITTED (1u << 0)
 #define BZA_CPL_PHASE            (1u << 7)
