@@ -486,7 +486,7 @@ pnr-xreset-%:
 # Units over about 40,000 cells are laid out as their sub-modules, with the parameters that
 # the parent gives them, or at fewer lanes or entries. Builds run smallest first.
 PNR_BUILDS ?= fetch-reorder front-irq append-div fetch-rdport append-lane front-stats \
-  softmax-sum front-cpl wb-ser wb-lse sched-issue front-regs score-count pv-lane walk-xlate \
+  softmax-sum front-cpl wb-ser sched-issue front-regs score-count pv-lane walk-xlate \
   append-write front-desc softmax-scale qload walk-prefetch sched-track append-read \
   append-rsv tracker wb-wrq fetch-issue walk-out fetch-merge softmax-exp2 sched-queue \
   wb-wr score-tree sched-grant wb-comb-read wb-ready
@@ -544,7 +544,6 @@ PNR_append-write_TOP := bza_append_write
 PNR_append-div_TOP := bza_append_div
 PNR_append-lane_TOP := bza_append_lane
 PNR_wb-ser_TOP := bza_wb_ser
-PNR_wb-lse_TOP := bza_wb_lse
 PNR_wb-wr_TOP := bza_wb_wr
 PNR_wb-wrq_TOP := bza_wb_wrq
 PNR_wb-comb-read_TOP := bza_wb_comb_read
