@@ -41,6 +41,41 @@ mutant script counts as a failure, not as a kill. A test that builds no model, s
 as ``axi_mem_return_policies``, is marked in the harness log and left out of the
 coverage report.
 
+How a top-level run is judged
+-----------------------------
+
+The list runner starts each line of a list as a test process of its own and judges
+it from the process's exit status and the last lines of its log. A test passes when
+it exits with status 0 after ``RESULT PASS``. It fails when it counts an error (a
+check of the test or of the scoreboard, an assertion of the bound checkers), when a
+fatal error stops it (the cycle watchdog of ``Bench::wait``, the design's
+``$finish``, an exception, the error limit), when it crashes or ends without a
+result, and when the runner kills it at the wall-clock limit. A failed test prints
+``CHECKS errors=N`` with the count of its errors and, for each check with a stable
+id that failed, ``id=count``, before its ``RESULT FAIL`` line.
+
+A check with a stable id is a ``TB_CHECK_ID(id, cond, ...)`` of ``dv/tb/report.h``.
+Its failure is an error as any other, printed with its id, its message and its
+figure (``ERROR @cycle: [id] message``), and is also counted under its id. Only
+the targets that a known issue may name have ids: ``perf.read_rate``, the read
+rate target of every throughput test of ``tests_perf.cpp``, and
+``append.overlap``, the overlap count of ``append_overlap_five_jobs``.
+
+``dv/tests/cases/known_issues.list`` names the failures that are expected, one line
+per check: the test, the check id, how many times the check fails in one run, and
+the reason. A failed run of a listed test is reported ``KNOWN``, and leaves the exit
+status of the runner clean, only when its process exited with status 1 after its
+``CHECKS`` and ``RESULT`` lines, every listed check that failed failed exactly its
+listed count, at least one listed check failed, and the test counted no other error.
+A different check failing, the listed check failing a different number of times, any
+error without a listed id (a wrong byte or record, an assertion), the watchdog or
+another fatal error, a crash or the kill is reported ``FAIL``, with the reason that
+it is not the known issue and the first error that the list does not account for,
+and fails the run. A line of the list that does not parse or names no test stops the
+runner with status 2. A listed test that passes is reported ``PASS`` with a note
+that it is listed, and the summary asks for its entry to be removed: it does not
+fail the run, and once its entry is gone a later failure of the test does.
+
 Coverage
 --------
 

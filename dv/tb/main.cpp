@@ -7,6 +7,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <cctype>
 #include <cerrno>
 #include <chrono>
 #include <condition_variable>
@@ -146,15 +147,26 @@ int run_one(const Args &args, int argc, char **argv) {
     printf("RESULT PASS\n");
     return 0;
   }
+  // the list runner judges a known issue by this line: every error, and those of each check id
+  std::string checks = "CHECKS errors=" + std::to_string(report.errors());
+  for (const auto &[id, count] : report.id_errors()) checks += " " + id + "=" + std::to_string(count);
+  printf("%s\n", checks.c_str());
   printf("RESULT FAIL %d errors, first: %s\n", report.errors(), report.first_error().c_str());
   return 1;
 }
+
+// a line of known_issues.list: the check of the test that is expected to fail, and how often
+struct KnownCheck {
+  std::string id;
+  int count = 0;
+  std::string reason;
+};
 
 struct Entry {
   std::string name;
   bool rows8 = false;
   std::string seed;
-  std::string known;
+  std::vector<KnownCheck> known;
   int timeout = 0;   // seconds, 0: the runner's +timeout
 };
 
@@ -186,20 +198,55 @@ std::vector<Entry> read_list(const std::string &path) {
   return entries;
 }
 
-std::map<std::string, std::string> read_known(const std::string &path) {
-  std::map<std::string, std::string> known;
+bool valid_check_id(const std::string &id) {
+  if (id.empty()) return false;
+  for (const char c : id)
+    if (!std::isalnum(static_cast<unsigned char>(c)) && c != '_' && c != '.' && c != '-') return false;
+  return true;
+}
+
+// Each line: test name, check id, expected failures of that check in one run, reason. A line
+// that does not parse, or that names no test, stops the runner, so that no entry is ignored.
+std::map<std::string, std::vector<KnownCheck>> read_known(const std::string &path) {
+  std::map<std::string, std::vector<KnownCheck>> known;
   if (path.empty()) return known;
   std::ifstream file(path);
+  if (!file) {
+    fprintf(stderr, "cannot read %s\n", path.c_str());
+    std::exit(2);
+  }
   std::string line;
+  int number = 0;
   while (std::getline(file, line)) {
+    number++;
     if (line.empty() || line[0] == '#') continue;
     std::istringstream words(line);
     std::string name;
     if (!(words >> name)) continue;
-    std::string reason;
-    std::getline(words, reason);
-    reason.erase(0, reason.find_first_not_of(" \t"));
-    known[name] = reason;
+    KnownCheck check;
+    std::string count;
+    words >> check.id >> count;
+    std::getline(words, check.reason);
+    check.reason.erase(0, check.reason.find_first_not_of(" \t"));
+    char *end = nullptr;
+    const long value = std::strtol(count.c_str(), &end, 10);
+    const char *problem = nullptr;
+    if (!valid_check_id(check.id))
+      problem = "no check id";
+    else if (count.empty() || *end != '\0' || value < 1 || value > 1000000)
+      problem = "no expected count (a whole number, 1 or more)";
+    else if (check.reason.empty())
+      problem = "no reason";
+    else if (!find_test(name))
+      problem = "no test of that name";
+    for (const auto &other : known[name])
+      if (!problem && other.id == check.id) problem = "the check is listed twice for the test";
+    if (problem) {
+      fprintf(stderr, "%s:%d: %s; a line is: test check_id count reason\n", path.c_str(), number, problem);
+      std::exit(2);
+    }
+    check.count = static_cast<int>(value);
+    known[name].push_back(check);
   }
   return known;
 }
@@ -208,15 +255,103 @@ std::string written_data(const std::string &data, const std::string &test) {
   return data.substr(0, data.size() - 4) + "_" + test + ".dat";
 }
 
-std::string last_result(const std::string &log, std::string *warnings) {
+// what a test's log shows: its result, warnings, and on a failure its error counts
+struct Outcome {
+  std::string result;
+  std::string warnings;
+  bool has_checks = false;
+  int errors = 0;
+  std::map<std::string, int> id_errors;
+  std::vector<std::string> messages;   // the printed ERROR and FATAL lines
+};
+
+Outcome read_outcome(const std::string &log) {
+  Outcome outcome;
   std::ifstream file(log);
   std::string line;
-  std::string result;
   while (std::getline(file, line)) {
-    if (line.rfind("RESULT ", 0) == 0) result = line.substr(7);
-    if (line.rfind("WARNINGS ", 0) == 0) *warnings = line.substr(9, line.find(',') - 9);
+    if (line.rfind("RESULT ", 0) == 0) outcome.result = line.substr(7);
+    if (line.rfind("WARNINGS ", 0) == 0) outcome.warnings = line.substr(9, line.find(',') - 9);
+    if (line.rfind("ERROR @", 0) == 0 || line.rfind("FATAL @", 0) == 0) outcome.messages.push_back(line);
+    if (line.rfind("CHECKS ", 0) == 0) {
+      outcome.has_checks = false;
+      outcome.errors = 0;
+      outcome.id_errors.clear();
+      std::istringstream words(line.substr(7));
+      std::string word;
+      while (words >> word) {
+        const auto equals = word.find('=');
+        if (equals == std::string::npos) continue;
+        const int count = std::atoi(word.c_str() + equals + 1);
+        if (word.compare(0, equals, "errors") == 0) {
+          outcome.errors = count;
+          outcome.has_checks = true;
+        } else {
+          outcome.id_errors[word.substr(0, equals)] = count;
+        }
+      }
+    }
   }
-  return result;
+  return outcome;
+}
+
+// the listed checks as "id xcount", with their reasons when asked
+std::string describe_known(const std::vector<KnownCheck> &known, bool reasons) {
+  std::string text;
+  for (const auto &check : known) {
+    if (!text.empty()) text += reasons ? "; " : ", ";
+    text += check.id + " x" + std::to_string(check.count);
+    if (reasons) text += ": " + check.reason;
+  }
+  return text;
+}
+
+// A failed run of a listed test is a known issue only if it ended with its result, each listed
+// check failed exactly its listed count or not at all, at least one of them failed, and no
+// other error was counted: a different check, an assertion, a watchdog or any other fatal
+// error, a crash or the wall-clock kill all make it a failure. Returns the reason it is not
+// known, or an empty string; *note names the listed checks that passed.
+std::string judge_known(const std::vector<KnownCheck> &known, const Outcome &outcome, bool exited_one, bool killed,
+                        std::string *note) {
+  if (killed) return "a wall-clock kill is not the listed failure";
+  if (!exited_one || !outcome.has_checks || outcome.result.rfind("FAIL ", 0) != 0)
+    return "the test did not end with a counted failure";
+  int listed = 0;
+  int failing = 0;
+  std::string problem;
+  for (const auto &check : known) {
+    const auto found = outcome.id_errors.find(check.id);
+    const int count = found == outcome.id_errors.end() ? 0 : found->second;
+    listed += count;
+    if (count == 0) {
+      *note += (note->empty() ? "" : ", ") + check.id + " now passes";
+      continue;
+    }
+    failing++;
+    if (count != check.count && problem.empty())
+      problem = "check " + check.id + " failed " + std::to_string(count) + " times, listed " +
+                std::to_string(check.count);
+  }
+  if (!problem.empty()) return problem;
+  if (outcome.errors != listed) {
+    // the first printed error that no listed check accounts for
+    std::string first;
+    for (const auto &message : outcome.messages) {
+      const auto colon = message.find(": ");
+      const std::string text = colon == std::string::npos ? message : message.substr(colon + 2);
+      bool listed_message = false;
+      for (const auto &check : known)
+        if (text.rfind("[" + check.id + "]", 0) == 0) listed_message = true;
+      if (!listed_message) {
+        first = message;
+        break;
+      }
+    }
+    return std::to_string(outcome.errors - listed) + " errors besides the listed checks" +
+           (first.empty() ? "" : ", first: " + first);
+  }
+  if (failing == 0) return "no listed check failed";
+  return "";
 }
 
 // GNU make job server client. The harness holds one slot of its own, so the first test needs
@@ -399,6 +534,7 @@ int run_list(const Args &args) {
   int passed = 0;
   int failed = 0;
   int known_failed = 0;
+  int known_passed = 0;
   int warned = 0;
 
   while (next < entries.size() || !running.empty()) {
@@ -457,15 +593,17 @@ int run_list(const Args &args) {
       }
       const std::string build = entry.rows8 ? "rows8" : "rows" + std::to_string(tb::Bench::rows());
       const std::string shown = entry.seed.empty() ? entry.name : entry.name + " seed " + entry.seed;
-      std::string result;
-      std::string warnings;
+      Outcome outcome;
+      std::string &result = outcome.result;
       bool pass = false;
+      bool killed = false;
       if (done == 0) {
         kill(child.pid, SIGKILL);
         waitpid(child.pid, &status, 0);
+        killed = true;
         result = "killed after " + std::to_string(limit) + " s";
       } else {
-        result = last_result(child.log, &warnings);
+        outcome = read_outcome(child.log);
         pass = WIFEXITED(status) && WEXITSTATUS(status) == 0 && result == "PASS";
         const bool has_data = rename(written_data(child.data, entry.name).c_str(), child.data.c_str()) == 0;
         if (pass && !has_data && !args.coverage_dir.empty()) {
@@ -475,32 +613,43 @@ int run_list(const Args &args) {
         if (result.empty())
           result = WIFSIGNALED(status) ? "crashed with signal " + std::to_string(WTERMSIG(status))
                                        : "ended without a result";
-        if (result.rfind("FAIL ", 0) == 0) result = result.substr(5);
       }
+      const bool exited_one = !killed && WIFEXITED(status) && WEXITSTATUS(status) == 1;
+      std::string note;
+      const std::string not_known =
+          pass || entry.known.empty() ? "" : judge_known(entry.known, outcome, exited_one, killed, &note);
+      const bool is_known = !pass && !entry.known.empty() && not_known.empty();
+      if (result.rfind("FAIL ", 0) == 0) result = result.substr(5);
       char timing[32];
       snprintf(timing, sizeof timing, "%.1f s", seconds);
       std::string line;
       if (pass) {
         line = "PASS  " + shown + " [" + build + "] " + timing;
-        if (!entry.known.empty()) line += " (listed as a known issue, now passes)";
-      } else if (!entry.known.empty()) {
-        line = "KNOWN " + shown + " [" + build + "] " + timing + ": " + result + " (known issue: " +
-               entry.known + ")";
+        if (!entry.known.empty())
+          line += " (listed as a known issue, now passes: " + describe_known(entry.known, false) + ")";
+      } else if (is_known) {
+        line = "KNOWN " + shown + " [" + build + "] " + timing + ": " + result + " (known issue " +
+               describe_known(entry.known, true) + (note.empty() ? "" : "; " + note) + ")";
       } else {
-        line = "FAIL  " + shown + " [" + build + "] " + timing + ": " + result + " (log " + child.log + ")";
+        line = "FAIL  " + shown + " [" + build + "] " + timing + ": " + result;
+        if (!entry.known.empty())
+          line += " (listed as a known issue of " + describe_known(entry.known, false) + ", but " + not_known + ")";
+        line += " (log " + child.log + ")";
       }
-      if (!warnings.empty()) {
-        line += " (" + warnings + " warnings)";
+      if (!outcome.warnings.empty()) {
+        line += " (" + outcome.warnings + " warnings)";
         warned++;
       }
       printf("%s\n", line.c_str());
       fflush(stdout);
-      if (pass)
+      if (pass) {
         passed++;
-      else if (!entry.known.empty())
+        if (!entry.known.empty()) known_passed++;
+      } else if (is_known) {
         known_failed++;
-      else
+      } else {
         failed++;
+      }
       running.erase(running.begin() + i);
       slots.release();
     }
@@ -518,6 +667,10 @@ int run_list(const Args &args) {
   printf("test processes used %.0f s of CPU\n", static_cast<double>(usage.ru_utime.tv_sec + usage.ru_stime.tv_sec) +
                                                       1e-6 * static_cast<double>(usage.ru_utime.tv_usec + usage.ru_stime.tv_usec));
   if (known_failed > 0) printf("%d known issues failed as listed\n", known_failed);
+  if (known_passed > 0)
+    printf("%d tests listed as known issues now pass; remove their entries from the known-issues list so that "
+           "a later failure fails the run\n",
+           known_passed);
   if (warned > 0) printf("%d tests printed warnings\n", warned);
   return failed == 0 ? 0 : 1;
 }

@@ -141,8 +141,10 @@ TB_TEST(append_overlap_five_jobs, 0x5EED0710, 8) {
   const int most = times.most_overlapping();
   printf("append jobs with the source read and no output written yet: at most %d, wanted %d or more\n", most,
          kWanted);
-  TB_CHECK(most >= kWanted, "only %d append jobs had their source read before the first of them wrote output",
-           most);
+  // the overlap target, the check that known_issues.list names for this test
+  TB_CHECK_ID("append.overlap", most >= kWanted,
+              "only %d append jobs had their source read before the first of them wrote output, wanted %d", most,
+              kWanted);
   env.finish();
 }
 
