@@ -181,7 +181,9 @@ formal formal-pdr:
 clean:
 	rm -rf $(BUILD)
 
-# early timing of one unit at the ASAP7 slow corner, before placement
+# early timing of one unit at the ASAP7 slow corner, before placement, with the
+# constraints of the synthesis builds. A build fails on negative worst slack, and
+# when the report has no worst slack.
 TIMING_lane_TOP := bza_acc_lane
 TIMING_lane_FILES := rtl/bza_pkg.sv rtl/compute/bza_compute_pkg.sv rtl/compute/bza_prefix_add.sv rtl/compute/bza_acc_lane.sv
 TIMING_softmax_TOP := bza_softmax_rows
@@ -202,8 +204,12 @@ timing-%:
 	  > $(BUILD)/timing/$*/synth.log 2>&1 || { tail -20 $(BUILD)/timing/$*/synth.log; exit 1; }
 	LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  ODB=$(BUILD)/timing/$*/results/asap7/$(TIMING_$*_TOP)/base/1_synth.odb \
-	  SDC=syn/unit.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1
-	@grep -E "worst slack|tns" $(BUILD)/timing/$*/sta.log
+	  SDC=syn/top.sdc openroad -exit -no_init syn/unit_sta.tcl > $(BUILD)/timing/$*/sta.log 2>&1 \
+	  || { tail -20 $(BUILD)/timing/$*/sta.log; exit 1; }
+	@grep -E "^(worst slack|tns)" $(BUILD)/timing/$*/sta.log
+	@awk '/^worst slack max / { n++; slack = $$NF } \
+	  END { if (n != 1 || slack !~ /^-?[0-9]+([.][0-9]+)?$$/) { print "timing: no worst slack in the report"; exit 1 } \
+	    if (slack < 0) { print "timing: negative slack"; exit 1 } }' $(BUILD)/timing/$*/sta.log
 
 # synthesis with the stock flow, timed at the slow corner before placement. A build
 # with SYNTH_<name>_BLACKBOXES takes the top modules of the builds named there as

@@ -1,3 +1,0 @@
-create_clock -name clk -period 3000 [get_ports clk]
-set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports clk]]
-set_output_delay 0 -clock clk [all_outputs]
