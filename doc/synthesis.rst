@@ -600,10 +600,17 @@ the report.
      - 0.63 V, 100 C
    * - BC (fast)
      - FF NLDM, RVT
-     - 0.77 V, 25 C
+     - 0.77 V, 0 C
+   * - both, fakeregfile macro
+     - ``fakeregfile_128x64.lib``, operating conditions ``tt_1.0_25.0``
+     - 0.7 V, 25 C
 
-The fakeregfile macro has one timing model, which is used at both corners. Setup and
-hold are repaired and checked at both corners.
+The supply and temperature are the nominal conditions of the libraries that the flow
+reads at each corner (``WC_LIB_FILES`` and ``BC_LIB_FILES`` of
+``syn/top_config.mk``). The platform's ``BC_TEMPERATURE`` is 25 C, but every FF
+library is characterized at 0 C. The fakeregfile macro has one timing model, at its
+own typical corner, which is used at both corners. Setup and hold are repaired and
+checked at both corners.
 
 .. list-table:: Constraints and flow settings
    :header-rows: 1
