@@ -117,8 +117,8 @@ Results
      - +1.65 ns
      - ``make synth-softmax``
    * - write-back ``bza_wb``, 32 rows
-     - 950,293
-     - 136,322.4
+     - 950,646
+     - 136,354.0
      - 67
      - +0.97 ns
      - ``make synth-wb``
@@ -129,10 +129,10 @@ Results
      - +0.81 ns
      - ``make synth-fetch``
    * - front ``bza_front``
-     - 99,134
-     - 12,406
+     - 97,756
+     - 12,269.2
      - 0
-     - +0.92 ns
+     - +0.95 ns
      - ``make synth-front``
    * - scheduler ``bza_sched``
      - 75,537
@@ -266,7 +266,7 @@ buffer held its tokens in flops, so their append path is larger than that of the
 
 The unit builds at 32 rows (the two arrays with their rows counted, the query
 loader, softmax, write-back, fetch, front, scheduler, walker, append path and write
-tracker) add up to 31,032,589 cells, 3,561,755 um\ :sup:`2` and 267 macros. Only the
+tracker) add up to 31,031,564 cells, 3,561,651 um\ :sup:`2` and 267 macros. Only the
 top-level write arbiter (2,198 cells in the 32-row top) is left out of that sum, which
 lies within 0.05% of the cells of the boxed 32-row top.
 
@@ -274,10 +274,12 @@ Write-back unit
 ---------------
 
 ``make synth-wb`` meets the 3.0 ns clock with +0.97 ns of worst slack and no failing
-endpoint. The build has 950,293 cells, 136,322.4 um\ :sup:`2` and 67 macros. The
-divider (483,687 cells) and the combiner's merge (230,964 cells) are the largest
-parts. Its worst path runs inside the combiner's region buffer from one bit of the
-read index through the read decision to another bit of it.
+endpoint. The build has 950,646 cells, 136,354.0 um\ :sup:`2` and 67 macros. The
+divider (484,040 cells, with the log-sum-exp stage ``bza_wb_lse``) and the
+combiner's merge (230,964 cells) are the largest parts. Its worst path runs inside
+the combiner's region buffer from bit 1 of the read index through the read decision
+to bit 4 of it, and 1.04 ns of its 2.02 ns is one unbuffered inverter with a fan-out
+of 33. The build takes 19 minutes at a peak of 3.3 GB, 17.5 minutes of it in Yosys.
 
 The head of the combiner's request order is held in registers with a one-hot region
 select, and the end of a burst releases its region from a register in the next
