@@ -437,8 +437,9 @@ accumulate loop fan out across all 56 bits, so the loop is only meaningful after
 buffering.
 
 One accumulator lane (``bza_acc_lane`` with one lane) is timed on its own at the
-slow corner. Its critical path is the loop, from the grow test through the shift
-controls to A.
+slow corner. Before placement, with the port delays of the synthesis builds, its
+worst path runs from the term input ``cur_term`` to the accumulator value
+``value_q`` and arrives after 1.57 ns.
 
 .. list-table::
    :header-rows: 1
@@ -450,7 +451,7 @@ controls to A.
      - Target
    * - synthesized, before placement
      - 2,648
-     - +1.77 ns
+     - +1.42 ns
      - ``make timing-lane``
    * - routed, slow corner
      - 3,117
@@ -520,9 +521,9 @@ cells in the tree.
      - +1.48 ns
 
 ``make timing-score`` takes the dot product pipeline (``bza_dot_row``) alone, with
-the unit constraints (no IO delay) and without the area script. Its worst path runs
-in stage 2, from ``group_q1`` through the row maximum and an alignment distance to
-``shift_q2``, and arrives after 1.60 ns, a slack of +1.38 ns.
+the port delays of the synthesis builds and without the area script. Its worst path
+runs from the key input ``key_mant`` through stage 1 to ``group_q1``, and arrives
+after 2.16 ns, 0.6 ns of it the input delay, a slack of +0.82 ns.
 
 The flat array is not synthesized at 32 rows, because flat builds at 16 and 32 rows
 do not finish synthesis within the time and memory limits of a build. ``make

@@ -65,7 +65,7 @@ mid-operation, and the budgets recomputed.
      - The rescale is applied on the term side as an exponent offset, and overflow
        headroom is checked from the stored value, so the loop holds only the compare,
        the shift and the add.
-     - ``make timing-lane``: one accumulator lane synthesized for ASAP7 has +1.77 ns
+     - ``make timing-lane``: one accumulator lane synthesized for ASAP7 has +1.42 ns
        of slack at 3.0 ns at the slow corner before placement
    * - DR5
      - Job A of sequence 5 appends and reserves, job B of sequence 5 is released,

@@ -112,8 +112,8 @@ path has negative slack. The scheduler's figures are in :doc:`scheduler`.
      - Area (um\ :sup:`2`)
      - Macros
    * - ``u_job_table``
-     - 81,284
-     - 9,980.3
+     - 79,889
+     - 9,844.5
      - 0
    * - ``u_desc_fetch``
      - 7,171
@@ -128,23 +128,23 @@ path has negative slack. The scheduler's figures are in :doc:`scheduler`.
      - 359.5
      - 0
    * - ``u_stats``
-     - 2,478
-     - 328.4
+     - 2,537
+     - 332.1
      - 0
    * - ``u_irq``
-     - 789
-     - 90.2
+     - 747
+     - 85.8
      - 0
    * - ``bza_front`` itself
      - 21
-     - 1.9
+     - 1.8
      - 0
    * - total
-     - 99,134
-     - 12,405.7
+     - 97,756
+     - 12,269.2
      - 0
 
-The worst slack is +0.92 ns, on a path of 2.05 ns that runs from the write index
+The worst slack is +0.95 ns, on a path of 2.03 ns that runs from the write index
 of the completion writer through the ring room test and ``record_take`` to the
 status register of a job table entry. A record taken in a cycle closes its entry in
 that cycle, so the take decides whether a status report arriving then still reaches
