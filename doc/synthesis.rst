@@ -440,7 +440,7 @@ have no such port, and fails on a build without a routed netlist.
      - Result
      - Target
    * - interrupt ``bza_irq``
-     - 814
+     - 844
      - 1
      - pass, low in reset
      - ``make pnr-xreset-front-irq``
@@ -734,7 +734,7 @@ design, the two arrays and ``bza_top`` are not laid out.
    * - 
      - ``pnr-front-irq``
      - ``bza_irq``
-     - 770
+     - 808
    * - 
      - ``pnr-front-stats``
      - ``bza_stats``
@@ -852,6 +852,9 @@ under about 40,000 cells without an RTL change.
    * - write-back divider ``bza_wb_div``
      - 466,426
      - its 32 lanes are a package constant
+   * - write-back log-sum-exp ``bza_wb_lse``
+     - 83,326
+     - no parameter and no sub-module, its stages are written out in one module
    * - write-back converter ``bza_wb_conv``
      - 66,689 at 2 rows
      - its 32 lanes are a package constant, and it does not elaborate at 1 row
@@ -895,12 +898,12 @@ Results
      - 0
      - 0
    * - ``make pnr-front-irq``
-     - 820
-     - 91.3
+     - 849
+     - 94.2
      - 0
-     - +1.652 (0.000)
-     - +0.073 (0.000)
-     - +1.732 (0.000)
+     - +1.699 (0.000)
+     - +0.077 (0.000)
+     - +1.753 (0.000)
      - +0.054 (0.000)
      - 0
      - 0
