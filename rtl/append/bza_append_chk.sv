@@ -166,9 +166,14 @@ module bza_append_chk
   else $error("append reported status %0d", err_status);
 
   // one report of each kind per cycle, never with the reset asserted
+  // The reports are registered pulses: one raised in the cycle before a reset is still high
+  // at the first edge that samples rst_n low, where the scheduler and the job table reset
+  // their input registers and the front gates the pulses with rst_n, so the check starts at
+  // the second edge of the reset.
   a_reports_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !append_done_valid && !append_failed_valid && !append_reserved_valid)
+      !rst_n && $past(!rst_n) |-> !append_done_valid && !append_failed_valid &&
+      !append_reserved_valid)
   else $error("append report during reset");
 
 endmodule
