@@ -818,6 +818,54 @@ and the third job's outputs are wrong. ``stale_maximum_next_split`` and
 ``empty_final_partition`` still pass on a copy whose row-maxima set takes the
 maximum of an empty row, for the reason given in :doc:`design_review` (DR26).
 
+Log-sum-exp near zero
+---------------------
+
+These tests of the CI list check log-sum-exp words whose magnitude lies below about
+2^-21, where the exact product ``T * 0x2C5C85FDF473E`` has fewer than 80 significant
+bits and its low bits still decide the rounding (Interface specification, Output and
+log-sum-exp). Each runs on both builds. Every row's word is compared with the
+reference model and with a word worked out from the specification's formulas apart
+from the model, which the test holds beside the row's scores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``lse_zero_query_row``
+     - the reset configuration, one job of n = 1 and L = 1 without ``append``, and Q
+       row 0 all zero, so T = 5872. Row 0's word must be 0x2C7E6290.
+   * - ``lse_small_scores``
+     - rows of one token with one known small score each, |lse| from 2^-31 to
+       2^-27.8 in one job and from 2^-27.3 to 2^-21.03 in another, of both signs
+   * - ``lse_sum_near_one``
+     - rows of two tokens, one score 0 or near it and one of -22 to -36 in log2 units,
+       so that sum* lies just above or below 1 and |lse| runs from 2^-35.7 to 2^-22.1,
+       in one partition and in two (``PART_LEN`` 16, through the combine)
+
+The three tests fail on a copy of the RTL whose 128-bit normalization of the
+log-sum-exp shifts only its upper 64 bits, with 0x2C7E0000 in row 0 of
+``lse_zero_query_row`` and with the low bits of the other words lost.
+
+Reset sweep of an append
+------------------------
+
+``reset_sweep_append`` runs one append job (n = 1, L = 21, one partition) alone on
+its sequence, with every read and write answered after 20 cycles, whole bursts in
+order and every ready high. A first run without reset records every handshake. The
+test then resets the block with ``rst_n`` low from K cycles after the doorbell is
+accepted, for 8 cycles, for every K from 60 to 120, in one model instance. Each
+round must repeat the recorded handshakes up to its reset. After each reset a
+``STATUS`` read in the first cycle is answered with ``IDLE``, every register reads
+its reset value, no transfer and no ``irq`` follow, and the append resubmitted on
+fresh rings and a reader of its position end OK and exact. It runs on both builds
+with every bound checker. At K = 84 a report of the append path raised in the
+cycle before the reset is still high in its register at the first edge of the reset.
+``bza_append_chk`` therefore checks the reports only from the second edge of a reset,
+and the test fails on a copy that checks them from the first.
+
 Planted faults
 --------------
 
