@@ -173,7 +173,8 @@ test names here has no test yet.
      - ``ahead_reset_middle``
    * - reset in mid-operation, then a fresh queue (Reset in mid-operation)
      - ``reset_mid_traffic``, ``reset_mid_traffic_appends``,
-       ``combine_reset_middle``, ``combine_reset_sweep``, ``ahead_reset_middle``
+       ``combine_reset_middle``, ``combine_reset_sweep``, ``ahead_reset_middle``,
+       ``reset_sweep_append``
    * - append-failed flags cleared by reset (Reset in mid-operation)
      - ``ahead_reset_middle``, ``reset_mid_traffic_appends``
    * - ``rready`` from the second cycle after reset, AW to ``wlast`` within 64
