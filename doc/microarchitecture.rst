@@ -1578,7 +1578,7 @@ context length of 128. Each test runs once with its fixed seed.
    * - decode batch, 64 sequences, 1K to 32K, n = 1
      - ROWS=8
      - 0.772
-     - 0.848
+     - 0.849
      - 0.90
      - ``perf_decode_batch_n1``, ``perf_decode_batch_n1_whole``
    * - decode batch, 64 sequences, 1K to 32K, n = 4
@@ -1794,7 +1794,7 @@ stalls leave, so it is reached only if no R-channel cycle carries metadata or is
 idle. The rate is bounded by the share of cycles that are neither withheld nor
 metadata beats, and the idle cycles make up the rest of the gap.
 
-At n = 1 the batch reads 0.772 tokens per cycle with interleaved returns and 0.848
+At n = 1 the batch reads 0.772 tokens per cycle with interleaved returns and 0.849
 with whole bursts. Most idle cycles are in state 1 (86% of them with interleaved
 returns, 79% with whole bursts), with every reorder slot of the port taken by bursts
 in their memory latency or by complete bursts whose block waits for in-order
@@ -1864,18 +1864,18 @@ before its job ends.
 Moving maximum
 ^^^^^^^^^^^^^^
 
-``perf_moving_max`` of ``make perf`` (ROWS=8) takes 3,681 cycles with the row maximum fixed and 3,681
+``perf_moving_max`` of ``make perf`` (ROWS=8) takes 3,618 cycles with the row maximum fixed and 3,618
 with it moving mid-page, so the move adds no fetch bubble.
 
 Combine beside a decode batch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The decode batch of ``combine_beside_decode`` in ``make perf`` (ROWS=32, 64 jobs of 1K to 8K tokens,
-partition length 4,096) reads 0.774 tokens per cycle alone and 0.703 beside a job of
-120 partitions and 32 rows that combines, 90.8% of the rate alone. The combine reads
-0.956 beats per cycle from cycle 69,178 to 137,427, and KV is read at 0.621 tokens
+partition length 4,096) reads 0.771 tokens per cycle alone and 0.704 beside a job of
+120 partitions and 32 rows that combines, 91.3% of the rate alone. The combine reads
+0.960 beats per cycle from cycle 69,175 to 137,202, and KV is read at 0.616 tokens
 per cycle meanwhile. Nine batch jobs complete in that time, and the longest stretch
-without a batch record is 13,355 cycles, within the test's limit of 20,000.
+without a batch record is 13,631 cycles, within the test's limit of 20,000.
 
 Timing
 ~~~~~~

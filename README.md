@@ -37,7 +37,8 @@ ring    | job queue   |<--end---|           |            | walker     |
   specification, and a C header in `sw/bza_regs.h`.
 - Descriptor ring with doorbell and burst fetch, 64-entry job table, completion
   ring with phase bit, records of one sequence in descriptor order, interrupt
-  coalescing by count and by timer, abort, counters and first-error log.
+  coalescing by count and by timer with the interrupt driven from a flop, abort,
+  counters and first-error log.
 - Scheduler that splits jobs into partitions of a programmable length, keeps four
   partitions in the fetch path and holds jobs behind unreserved appends of their
   sequence, with per-sequence append-failed flags.
@@ -85,10 +86,10 @@ ring    | job queue   |<--end---|           |            | walker     |
 | numerics of the block's own outputs, zero-mean and positive V, 16 jobs each | max 0.50 ulp, 100% within 1 ulp | 2 ulps, 99.9% within 1 ulp | `numerics_zero_mean`, `numerics_positive` in `make test` |
 | split against unsplit (part length 256) | 0 ulp difference | 1 ulp | `make numerics`, `make test` |
 | block outputs against the reference model | byte-exact in every passing job test | byte-exact | `make test` |
-| decode batch, 64 sequences of 1K to 32K tokens, interleaved and whole-burst returns | 0.772 and 0.848 tokens per cycle at n = 1 (ROWS=8), 0.754 and 0.821 at n = 4 (ROWS=32) | 0.90 | `perf_decode_batch_n1`, `perf_decode_batch_n1_whole`, `perf_decode_batch_n4`, `perf_decode_batch_n4_whole` in `make perf` |
+| decode batch, 64 sequences of 1K to 32K tokens, interleaved and whole-burst returns | 0.772 and 0.849 tokens per cycle at n = 1 (ROWS=8), 0.754 and 0.821 at n = 4 (ROWS=32) | 0.90 | `perf_decode_batch_n1`, `perf_decode_batch_n1_whole`, `perf_decode_batch_n4`, `perf_decode_batch_n4_whole` in `make perf` |
 | 256 jobs of 128 tokens, interleaved and whole-burst returns | 0.727 and 0.763 tokens per cycle at n = 1 (ROWS=8), 0.592 and 0.608 at n = 4 (ROWS=32), and 0.556 for 64 jobs at n = 4 | 0.75 | `perf_short_jobs_n1`, `perf_short_jobs_n1_whole`, `perf_short_jobs_n4`, `perf_short_jobs_n4_whole`, `perf_short_jobs_n4_64` in `make perf` |
-| row maximum moving mid-page | 3,681 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
-| decode batch beside a job of 120 partitions and 32 rows that combines | 0.703 tokens per cycle against 0.774 alone (90.8%), longest stretch without a batch record 13,355 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
+| row maximum moving mid-page | 3,618 cycles with and without the move | no bubble | `perf_moving_max` in `make perf` |
+| decode batch beside a job of 120 partitions and 32 rows that combines | 0.704 tokens per cycle against 0.771 alone (91.3%), longest stretch without a batch record 13,631 cycles | within 10% of the batch alone, no stretch over 20,000 cycles | `combine_beside_decode` in `make perf` |
 | four 128-token append jobs in the fetch path at once | 16 of 16 bypass slots freed before their jobs end | every slot | `append_slots_recycled` in `make test` |
 | append jobs whose write responses are held back 1,500 cycles | 6 of the 6 slots taken in 43.0% of the cycles | correct records and data | `append_slots_six_held` in `make test` |
 | combine read rate, one job of 120 partitions of 32 rows alone | 1.746 beats per cycle with interleaved returns, 1.816 with whole-burst returns | 1.5 | `combine_read_rate`, `combine_read_rate_whole` in `make test` |
@@ -98,7 +99,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | four long combines and a short split job behind them, top level | short job's first scratch read 437 cycles after its last partial write response | 3,000 cycles (specification) | `combine_long_four_short` in `make test` |
 | a 32-row combine beside n = 4 append jobs that keep the metadata hub busy | 1.135 beats per cycle, longest stretch without a scratch beat 79 cycles | progress | `hub_saturated_beside_long_combine` in `make test` |
 | 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.975 beats per cycle, batch KV reads at 0.608 tokens per cycle, 59 batch records during the combine, longest stretch without one 2,391 cycles | progress | `combine_beside_decode_short` in `make test` |
-| slow-corner slack before placement of the accumulator lane, softmax row and score row | +1.77, +1.37 and +1.38 ns at 3.0 ns | 0 | `make timing-lane`, `timing-softmax`, `timing-score` |
+| slow-corner slack before placement of the accumulator lane, softmax row and score row, with the port delays of synthesis | +1.42, +1.01 and +0.82 ns at 3.0 ns | 0 | `make timing-lane`, `timing-softmax`, `timing-score` |
 | mutants M01 to M38, 34 rows (M15 and M22 to M24 left the table because their lines are gone) | 31 killed (M11 by `unit-qload`, M18 by the hub checker's round-robin assertion), 3 proved equivalent by eqy (M13, M25, M27), none waived | at most 2 waived in the whole table | `make mutants` |
 | line and branch coverage of `rtl/`, ROWS=8 and ROWS=32 builds | lines 99.9% (1395 of 1397), branches 99.3% (1653 of 1664), 34 of 34 cover points | 90%, every cover point | `make coverage` |
 
@@ -204,8 +205,9 @@ Test plan, Continuous integration describes how the jobs are scheduled.
 
 ## Known issues
 
-The failing tests below are also listed, each with its reason, in
-`dv/tests/cases/known_issues.list`.
+The failing tests below are also listed in `dv/tests/cases/known_issues.list`,
+each with the check that is expected to fail, how often it fails in one run and the
+reason. Any other failure of a listed test fails the run.
 
 - The decode batch reads below the 0.90 target in `perf_decode_batch_n1`,
   `perf_decode_batch_n1_whole`, `perf_decode_batch_n4` and
@@ -228,10 +230,10 @@ The failing tests below are also listed, each with its reason, in
   14.5 GB in detailed routing and has no result, and `append-read` was routed on an RTL
   with four bypass slots and not retaken (its second run was stopped for memory), so
   `make pnr` has not run as a whole (Synthesis, Builds without a result).
-- The job table, the metadata hub, the write-back combiner, divider and converter,
-  the glue logic of each unit's top module and the full-size design are not laid
-  out, because none of them has a parameter that brings it under about 40,000
-  cells. The bypass buffer (5,087 cells and 32 macros) has no layout build
+- The job table, the metadata hub, the write-back combiner, divider, log-sum-exp
+  stage and converter, the glue logic of each unit's top module and the full-size
+  design are not laid out, because none of them has a parameter that brings it
+  under about 40,000 cells. The bypass buffer (5,087 cells and 32 macros) has no layout build
   (Synthesis, Not laid out).
 - The reset check on routed netlists has not run on `append-div`, `sched-queue` and
   `wb-wr`, whose routed netlists were not kept, nor on `walk-out`, and the one of
