@@ -50,7 +50,9 @@ module bza_front_chk
     input logic job_ready,
     input job_t job,
 
-    input logic irq
+    input logic irq,
+    input logic [IRQ_W-1:0] irq_status,
+    input logic [IRQ_W-1:0] irq_enable
 );
 
   localparam int unsigned OPEN_W = 8;
@@ -136,6 +138,28 @@ module bza_front_chk
   assert property (!rst_n |-> !(axil_awready || axil_wready || axil_arready || axil_bvalid ||
       axil_rvalid || desc_req_valid || desc_rsp_ready || cpl_awvalid || cpl_wvalid ||
       cpl_bready || job_valid || irq));
+
+  // irq leaves a flop: the level of IRQ_STATUS & IRQ_ENABLE of the cycle before, reset
+  // with rst_n, and ANDed with rst_n so that it is low from the first edge of a reset.
+  // At the first edge after time 0 the flop has no cycle before it and holds its initial
+  // value, so the check starts at the second edge (a_reset_quiet covers a first edge in
+  // reset). The start flag is checker state that no reset may clear, so it takes its value
+  // at time 0 from its declaration.
+  logic irq_raised;
+  /* verilator lint_off PROCASSINIT */
+  logic irq_started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    irq_started <= 1'b1;
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign irq_raised = (irq_status & irq_enable) != '0;
+
+  a_irq_level :
+  assert property (irq_started |-> irq == (rst_n && $past(rst_n && irq_raised)))
+  else $error("irq is %0d, the level of the cycle before is %0d", irq,
+      rst_n && $past(rst_n && irq_raised));
 
   // register slave
   a_axil_b_hold :
@@ -251,5 +275,7 @@ bind bza_front bza_front_chk u_front_chk (
     .job_valid(job_out.valid),
     .job_ready(job_out.ready),
     .job(job_out.job),
-    .irq(irq)
+    .irq(irq),
+    .irq_status(irq_status),
+    .irq_enable(irq_enable)
 );

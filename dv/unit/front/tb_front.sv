@@ -802,6 +802,13 @@ module tb_front;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // irq leaves a flop, so it shows IRQ_STATUS & IRQ_ENABLE one cycle after they change
+  localparam int unsigned IRQ_FLOP_CYCLES = 1;
+
+  task automatic irq_settle();
+    wait_cycles(IRQ_FLOP_CYCLES);
+  endtask
+
   // reset and configuration
   task automatic clear_books();
     plan.delete();

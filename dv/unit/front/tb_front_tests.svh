@@ -450,11 +450,13 @@ task automatic test_coalesce_count();
     release_job(first + i);
     wait_acked(i + 1);
     @(posedge clk);
+    irq_settle();
     expect_irq = ((i + 1) % 3) == 0;
     check(irq == expect_irq, $sformatf("irq after record %0d is %0d", i + 1, expect_irq));
     if (expect_irq) begin
       expect_reg(A_IRQ_STATUS, IRQ_BIT_COMPLETION, "COMPLETION set by count");
       reg_write(A_IRQ_STATUS, IRQ_BIT_COMPLETION);
+      irq_settle();
       check(!irq, "W1C clears COMPLETION");
     end else begin
       wait_cycles(50);
@@ -467,12 +469,15 @@ task automatic test_coalesce_count();
   release_job(first + 7);
   wait_acked(8);
   @(posedge clk);
+  irq_settle();
   check(irq, "count 0 interrupts on the next record");
   reg_write(A_IRQ_STATUS, 32'hFFFF_FFFF);
+  irq_settle();
   check(!irq, "cleared");
   release_job(first + 8);
   wait_acked(9);
   @(posedge clk);
+  irq_settle();
   check(irq, "count 0 interrupts on every record");
   reg_write(A_IRQ_STATUS, IRQ_BIT_COMPLETION);
   pump();
@@ -492,13 +497,13 @@ task automatic test_coalesce_timer();
   post_held(5, first);
   wait_all_dispatched(first, 5);
 
-  // one record: COMPLETION exactly 40 cycles after its response
+  // one record: COMPLETION exactly 40 cycles after its response, and irq from its flop
   release_job(first);
   wait_acked(1);
   first_ack = last_ack_cycle;
-  while (cycle - first_ack <= 41) begin
+  while (cycle - first_ack <= 41 + IRQ_FLOP_CYCLES) begin
     @(posedge clk);
-    if (cycle - first_ack <= 40) begin
+    if (cycle - first_ack <= 40 + IRQ_FLOP_CYCLES) begin
       check(!irq, $sformatf("timer: no interrupt %0d cycles after the record", cycle - first_ack));
     end else begin
       check(irq, "timer: interrupt 40 cycles after the record");
@@ -518,7 +523,7 @@ task automatic test_coalesce_timer();
     @(posedge clk);
     guard++;
   end
-  check(cycle - first_ack == 41, $sformatf(
+  check(cycle - first_ack == 41 + IRQ_FLOP_CYCLES, $sformatf(
         "timer counts from the first record (%0d)", cycle - first_ack));
   reg_write(A_IRQ_STATUS, IRQ_BIT_COMPLETION);
   wait_cycles(100);
@@ -533,6 +538,7 @@ task automatic test_coalesce_timer();
   release_job(first + 4);
   wait_acked(5);
   @(posedge clk);
+  irq_settle();
   check(irq, "count reached before the timer");
   reg_write(A_IRQ_STATUS, IRQ_BIT_COMPLETION);
   wait_cycles(80);
@@ -565,9 +571,11 @@ task automatic test_job_error_irq();
     guard++;
   end
   @(posedge clk);
+  irq_settle();
   check(irq, "JOB_ERROR right after the failed record's response");
   expect_reg(A_IRQ_STATUS, IRQ_BIT_JOB_ERROR, "JOB_ERROR alone, COMPLETION still coalescing");
   reg_write(A_IRQ_STATUS, IRQ_BIT_JOB_ERROR);
+  irq_settle();
   check(!irq, "JOB_ERROR cleared");
   void'(post(plain(random_desc())));
   doorbell();
@@ -587,21 +595,25 @@ task automatic test_ring_errors();
   reg_write(A_IRQ_ENABLE, IRQ_BIT_RING_ERROR);
   reg_write(A_DESC_PROD, 32'd5);
   @(posedge clk);
+  irq_settle();
   check(irq, "a doorbell past the ring size raises RING_ERROR");
   expect_reg(A_DESC_PROD, 32'd0, "an overflowing doorbell is ignored");
   wait_cycles(200);
   check(fetch_requests == 0, "nothing fetched after an ignored doorbell");
   reg_write(A_IRQ_STATUS, IRQ_BIT_RING_ERROR);
+  irq_settle();
   check(!irq, "RING_ERROR cleared");
   for (int i = 0; i < 4; i++) begin
     void'(post(plain(random_desc())));
   end
   doorbell();
   @(posedge clk);
+  irq_settle();
   check(!irq, "a doorbell of exactly the ring size is legal");
   pump();
   reg_write(A_DESC_PROD, 32'd3);
   @(posedge clk);
+  irq_settle();
   check(irq, "a doorbell behind the consumer raises RING_ERROR");
   expect_reg(A_DESC_PROD, 32'd4, "and is ignored");
   reg_write(A_IRQ_STATUS, IRQ_BIT_RING_ERROR);
@@ -613,6 +625,7 @@ task automatic test_ring_errors();
   doorbell();
   wait_acked(5);
   @(posedge clk);
+  irq_settle();
   check(irq, "a record write error raises RING_ERROR");
   expect_reg(A_IRQ_STATUS, IRQ_BIT_RING_ERROR | IRQ_BIT_COMPLETION,
              "RING_ERROR and COMPLETION, no JOB_ERROR for an OK job");
