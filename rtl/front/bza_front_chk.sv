@@ -139,12 +139,9 @@ module bza_front_chk
       axil_rvalid || desc_req_valid || desc_rsp_ready || cpl_awvalid || cpl_wvalid ||
       cpl_bready || job_valid || irq));
 
-  // irq leaves a flop: the level of IRQ_STATUS & IRQ_ENABLE of the cycle before, reset
-  // with rst_n, and ANDed with rst_n so that it is low from the first edge of a reset.
-  // At the first edge after time 0 the flop has no cycle before it and holds its initial
-  // value, so the check starts at the second edge (a_reset_quiet covers a first edge in
-  // reset). The start flag is checker state that no reset may clear, so it takes its value
-  // at time 0 from its declaration.
+  // irq is the registered level of the cycle before, ANDed with rst_n
+  // The first edge after time 0 has no cycle before it, so the check starts at the second.
+  // The start flag must survive every reset, so it takes its value from its declaration.
   logic irq_raised;
   /* verilator lint_off PROCASSINIT */
   logic irq_started = 1'b0;
