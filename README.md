@@ -77,7 +77,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| top-level tests, CI list, both builds | 166 of 167 lines pass, `append_overlap_five_jobs` fails as a known issue | all pass | `make test` |
+| top-level tests, CI list, both builds | 174 of 175 lines pass, `append_overlap_five_jobs` fails its overlap check as a known issue | all pass | `make test` |
 | unit testbenches | 11 of 11 pass, and the throughput scenarios of `tb_fetch` read 0.956, 0.893 and 0.946 tokens per cycle after their first 256 tokens | all pass, with floors of 0.95, 0.85 and 0.90 | `make unit` |
 | soak, `dv/tests/cases/soak.list`, 40 seeds on each build | 80 of 80 pass | all 80 pass | `make soak` |
 | formal proofs of the write tracker and the reorder buffer, safety and progress | all four proved by k-induction, progress covers reached | proved | `make formal` |
@@ -101,7 +101,7 @@ ring    | job queue   |<--end---|           |            | walker     |
 | 256 decode jobs of 256 to 1,024 tokens submitted as a 120-partition combine starts | combine at 0.975 beats per cycle, batch KV reads at 0.608 tokens per cycle, 59 batch records during the combine, longest stretch without one 2,391 cycles | progress | `combine_beside_decode_short` in `make test` |
 | slow-corner slack before placement of the accumulator lane, softmax row and score row, with the port delays of synthesis | +1.42, +1.01 and +0.82 ns at 3.0 ns | 0 | `make timing-lane`, `timing-softmax`, `timing-score` |
 | mutants M01 to M38, 34 rows (M15 and M22 to M24 left the table because their lines are gone) | 31 killed (M11 by `unit-qload`, M18 by the hub checker's round-robin assertion), 3 proved equivalent by eqy (M13, M25, M27), none waived | at most 2 waived in the whole table | `make mutants` |
-| line and branch coverage of `rtl/`, ROWS=8 and ROWS=32 builds | lines 99.9% (1395 of 1397), branches 99.3% (1653 of 1664), 34 of 34 cover points | 90%, every cover point | `make coverage` |
+| line and branch coverage of `rtl/`, ROWS=8 and ROWS=32 builds | lines 99.9% (1396 of 1397), branches 99.3% (1655 of 1666), 34 of 34 cover points | 90%, every cover point | `make coverage` |
 
 The throughput runs use the memory model of the Interface specification with the
 append flag set, so every job writes its appended token and takes it by bypass. Each
@@ -200,7 +200,7 @@ Test plan, Continuous integration describes how the jobs are scheduled.
 
 | `.ci/run` on a fresh clone, empty `HOME` | Wall time | Limit |
 |---|---|---|
-| 8 cores, with two layout runs on the same machine | 15 min 54 s | 30 min |
+| 8 cores | 8 min 58 s | 30 min |
 | two cores (`taskset -c 0,1`, `JOBS=2`), release RTL, CI list without the 19 tests of the reset, meeting-request and review groups | 48 min 32 s | 90 min |
 
 ## Known issues
