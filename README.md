@@ -201,7 +201,7 @@ Test plan, Continuous integration describes how the jobs are scheduled.
 | `.ci/run` on a fresh clone, empty `HOME` | Wall time | Limit |
 |---|---|---|
 | 8 cores | 8 min 58 s | 30 min |
-| two cores (`taskset -c 0,1`, `JOBS=2`), release RTL, CI list without the 19 tests of the reset, meeting-request and review groups | 48 min 32 s | 90 min |
+| two cores (`taskset -c 0,1`, `JOBS=2`) | 31 min 51 s | 90 min |
 
 ## Known issues
 
